@@ -1,0 +1,232 @@
+Kawau-GBDT design
+=================
+
+Kawau-GBDT is one synchronous pipeline on ``clk``. A 128-bit beat can enter on every cycle and every
+unit takes one beat per cycle, so nothing stalls the market-data stream. Only ``m_log`` and the
+AXI4-Lite slave are flow-controlled. ``kw_reset_sync`` releases the internal reset synchronously.
+The ports and registers are specified in ``interface.rst``. This page describes the units, what
+passes between them and when.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_axis -> kw_ingress -> kw_msgsplit -> kw_extract -+-> kw_feature -> kw_binner -> kw_node -> kw_tree -> kw_align -> m_dec, m_log
+                                                      |      ^ words                               ^
+                                                      +-> kw_instcam -> kw_state ------------------+ (slot: thresholds)
+   s_axil -> kw_csr <-> kw_ctx -- shadow writes, scan and readback --> extract, state, feature, binner, node, tree
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Storage
+   * - ``kw_ingress``
+     - captures beats, parses Ethernet, 802.1Q, IPv4 and UDP, filters, tags frames, samples the
+       global configuration at frame start
+     - flops
+   * - ``kw_msgsplit``
+     - delineates messages, accepts them, assigns sequence number, parity and context, forms slots
+     - flops
+   * - ``kw_extract``
+     - type lookup, field lanes, key request, outcome events, start markers
+     - type tables, two copies
+   * - ``kw_instcam``
+     - 256 x 64-bit CAM, match, encode, per-message instrument and stale flag
+     - 256 x 65 flops
+   * - ``kw_state``
+     - state words and action thresholds read at key match, update at message end, bypass
+     - ``kw_ram_1r1w``: state 256 x 512, ``INST_ACT`` 256 x 44 twice
+   * - ``kw_feature``
+     - feature lanes, offset, state word, shift and saturation
+     - features, two copies
+   * - ``kw_binner``
+     - 1,024 comparators and the bin of each present feature
+     - pool, two copies
+   * - ``kw_node``
+     - 2,016 node slots, two banks by message parity
+     - nodes, two copies
+   * - ``kw_tree``
+     - path, leaves, sum, saturation, thresholds
+     - leaves and bias, two copies
+   * - ``kw_align``
+     - records, drops, FCS suppression, retracts, log FIFO
+     - 16-entry FIFO
+   * - ``kw_ctx``
+     - active context, shadow writes, scan, CRC, ARM checks, in-flight counts
+     - control only
+   * - ``kw_csr``
+     - AXI4-Lite slave, global registers, live-table access, counters, interrupt
+     - flops
+
+Slots
+-----
+
+From ``kw_extract`` on, the datapath works in slots. Each beat produces one slot, and a slot belongs
+to at most one message: the message that holds byte 0 of the beat. A message that starts at byte 1
+or later of a beat therefore gets its first slot in the next beat, and in that slot its fields from
+the first partial beat are gathered together with those of the current beat from a 32-byte window
+(previous beat in window bytes 0 to 15, current beat in bytes 16 to 31). An accepted message has at
+least 16 bytes, so it always reaches the next beat, and its first slot is the beat that holds its
+message byte 15. Acceptance, the sequence number, the parity and the context id are all decided in
+that first slot, which is why a message that is not yet accepted cannot hold an old context.
+
+A slot carries up to eight field lanes, four for the deferred partial beat (lanes 0 to 3) and four
+for the current beat (lanes 4 to 7), and up to sixteen feature lanes, eight for each. The lane
+limits therefore apply per wire beat, and a message scores the same at every alignment.
+
+Stage budget
+------------
+
+E0 is the edge at which the beat that holds the trigger's last byte is transferred on ``s_axis``.
+The record is loaded into the port register at E9 and transferred at E10. The table gives, for each
+edge, what is registered for that beat's slot and which struct carries it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered
+     - Struct
+   * - E0
+     - the beat, with no logic in front of the capture flops (``kw_ingress``)
+     - 
+   * - E1
+     - payload mask, frame status; message map and type (``kw_ingress``, ``kw_msgsplit``,
+       ``kw_extract``)
+     - ``beat_t``, ``frame_t``, ``split_t``
+   * - E2
+     - slot, lane selects, key request, window, outcome event (``kw_extract``)
+     - ``slot_t``, ``lsel_bus_t``, ``keyq_t``, ``window_t``
+   * - E3
+     - field lanes (``kw_extract``); instrument index and stale flag (``kw_instcam``); the state RAM
+       samples the index; feature lane allocation (``kw_feature``)
+     - ``field_bus_t``, ``slot_t``
+   * - E4
+     - state words and thresholds with bypass (``kw_state``); field minus offset and feature map
+       (``kw_feature``)
+     - ``words_t``, ``slot_t``, ``fmap_t``
+   * - E5
+     - feature values (``kw_feature``); comparator lane selects (``kw_binner``)
+     - ``flane_bus_t``, ``slot_t``
+   * - E6
+     - bins per feature (``kw_binner``)
+     - ``fbin_bus_t``, ``slot_t``
+   * - E7
+     - node bank of the slot's parity (``kw_node``); 32 leaves (``kw_tree``)
+     - 
+   * - E8
+     - carry-save sum and thresholds (``kw_tree``)
+     - ``slot_t``
+   * - E9
+     - record in the port register (``kw_align``)
+     - ``kw_record_t``
+
+Three paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
+encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
+``kw_tree``'s path logic (``dirs_t``). ``kw_tree``'s final add and threshold compare drive
+``kw_align``'s port register (``score_t``). Every other unit output is registered.
+
+``kw_ingress``, ``kw_msgsplit`` and ``kw_extract`` share the cycles from E0 to E3 and agree among
+themselves on ``beat_t`` and ``split_t``. Their outputs from E2 on are the contract for the rest.
+
+Slot fields
+-----------
+
+``slot_t`` enters at E2 and is registered once by every unit on its way to ``kw_align``:
+``kw_extract`` (E2), ``kw_instcam`` (E3), ``kw_state`` (E4), ``kw_feature`` (E5), ``kw_binner`` (E6),
+``kw_tree`` (E7 and E8). A unit reads the fields it needs and fills its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Set by
+   * - ``valid``
+     - the slot belongs to an accepted message
+     - ``kw_extract``
+   * - ``first``
+     - start marker: the message's first slot
+     - ``kw_extract``
+   * - ``last``
+     - the message's last present byte is in this slot's beat
+     - ``kw_extract``
+   * - ``outcome``, ``trigger``
+     - the message's outcome event is in this slot; it is the trigger (1) or the end without one (0)
+     - ``kw_extract``
+   * - ``message_sequence``, ``context_id``, ``parity``, ``tag``, ``swap``, ``no_model``
+     - assigned at acceptance; ``parity`` is the sequence number's bit 0
+     - ``kw_msgsplit``
+   * - ``unknown_type``, ``type_index``
+     - type lookup result
+     - ``kw_extract``
+   * - ``key_seen``, ``hit``, ``instrument``, ``stale``
+     - the message's CAM result so far, held across its slots; ``stale`` is set by any commit to
+       ``instrument`` after the match
+     - ``kw_instcam``, ``kw_state`` keeps ``stale`` current
+   * - ``buy_threshold``, ``sell_threshold``
+     - ``INST_ACT`` of the instrument, read with the state words at the match and held
+     - ``kw_state``
+
+A message has exactly one slot with ``outcome`` set and exactly one with ``last`` set, and the
+outcome slot is never after the last slot. Slots of one message are consecutive, but a message can
+have slots without a valid bit between them when no byte of it reaches byte 0 of a beat, which never
+happens for an accepted message after its first slot.
+
+Lanes
+-----
+
+``lsel_bus_t`` at E2 names, for each field lane, the descriptor it carries, whether it feeds
+features (ends at or before the trigger's end) and whether it ends at or after the key's end. The
+field values follow in ``field_bus_t`` at E3 as 65-bit signed numbers. ``kw_feature`` allocates
+feature lanes from the E2 selects, so the allocation is registered at E3 together with the values.
+``fmap_t`` at E4 tells, for each feature, whether it is present in the slot and in which of the
+sixteen feature lanes. ``kw_binner`` uses it to register each comparator's lane select at E5. Bins
+leave ``kw_binner`` per feature (``fbin_bus_t``), so ``kw_node`` selects with a static feature index.
+
+Contexts
+--------
+
+Every model store has two copies indexed by context id, and each stage reads the copy named by the
+slot it is working on. The shadow write bus (``shw_t``) carries an image word address, the copy and
+the data. The readback bus (``rbq_t``) asks for four aligned words of one copy, and every contexted
+unit answers on its own ``rbd_t`` one cycle later with its words, or zero for addresses it does not
+own. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
+
+``kw_msgsplit`` samples ``ctxs_t`` when it accepts a message and reports every acceptance to
+``kw_ctx`` (``acc_t``). ``kw_align`` reports every slot with ``last`` set (``ret_t``), which retires
+the message. ``kw_ctx`` counts each context's messages between the two and reports ``SWAPPED`` when
+the old context's count is zero after the flip, allowing for the acceptances still in its input
+register.
+
+Live tables
+-----------
+
+A commit (``commit_t``) goes to ``kw_instcam``, which holds the keys, and to ``kw_state``, which holds
+the per-instrument valid bits that make a cleared instrument read as zero. Every holder of a matched
+index (the message register in ``kw_instcam``, the ``slot_t`` registers up to ``kw_state``, the message
+register in ``kw_state`` and its pending writes) compares the commit's index with its own and sets
+``stale`` on a match. ``kw_state`` discards a stale write and never bypasses it. A stale flag cannot
+be cleared by a second commit, so two commits during one message still discard its update.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Implementation
+   * - State
+     - 256 x 512 bits
+     - ``kw_ram_1r1w``, 16 tiles of fakeregfile 128 x 64
+   * - ``INST_ACT``
+     - 256 x 44 bits
+     - ``kw_ram_1r1w``, 2 tiles for lookups and 2 tiles that serve register reads
+   * - Everything else
+     - 
+     - flops, written as per-entry registers

@@ -1,0 +1,785 @@
+Kawau-GBDT interface specification
+==================================
+
+Kawau-GBDT receives Ethernet frames from a 25GbE MAC, splits the UDP datagrams they carry into
+messages, scores each message with a gradient-boosted ensemble of 32 trees and issues one record per
+message to the order-entry logic, exactly L = 10 cycles after the beat that completes the message's
+trigger field. This page specifies everything you can observe at the ports and registers. It is
+the reference for the transaction-level model and the tests. Sizes are those of the shipped build
+(``KW_CFG`` in ``kw_pkg``).
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (360 MHz), and one reset, ``rst_n``, which is asynchronous and
+active low. The block releases its internal reset two rising edges of ``clk`` after ``rst_n`` rises.
+There is no other clock domain, so a reset always resets the whole block.
+
+While the internal reset is asserted, no port accepts or presents a transfer: ``s_axis_tready``,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``m_dec_valid``, ``m_log_tvalid`` and ``irq`` are all low. A transfer can be made in the first cycle
+in which the ready signal is high again.
+
+A reset discards every frame, message and record in flight, and every log entry. The first beat
+transferred on ``s_axis`` after reset is taken as the first beat of a frame. The table lists what
+the reset does to the visible state.
+
+.. list-table:: State after reset
+   :header-rows: 1
+
+   * - State
+     - After reset
+   * - Message sequence number
+     - 0
+   * - Counters, ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 0
+   * - Global configuration registers
+     - their reset values (see the register map)
+   * - ``INST_CAM`` entries
+     - all invalid; keys undefined
+   * - Per-instrument state
+     - reads as zero for every instrument
+   * - ``INST_ACT`` entries
+     - kept, undefined after power-up
+   * - Context image, both copies
+     - kept, undefined after power-up
+   * - Context control
+     - ``ACTIVE`` = 0, no valid model, state ``IDLE``, ``CTX_CRC_EXPECT`` = 0, ``CTX_SWAP_SEQ`` = 0
+
+After a reset no model is valid, so every accepted message is dropped as "no model" until the first
+successful swap. Because both image copies survive the reset, you can arm the copy you loaded
+before (copy 1, the shadow after reset) without writing it again.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1, 1
+     - frames from the MAC; ``tready`` is low only in reset
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - frame byte ``16*b + i`` of beat ``b`` is in ``tdata[8*i+7:8*i]``
+   * - ``s_axis_tkeep``
+     - in
+     - 16
+     - all ones, except on the last beat, where it is a contiguous run from bit 0
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``s_axis_tuser``
+     - in
+     - 64
+     - on the first beat, the arrival timestamp; on the last beat, bit 0 is the FCS-error flag
+   * - ``m_dec_valid``, ``m_dec_data``
+     - out
+     - 1, 128
+     - records, valid only; the receiver cannot stall them
+   * - ``m_log_tvalid``, ``m_log_tready``, ``m_log_tdata``, ``m_log_tlast``
+     - out, in, out, out
+     - 1, 1, 128, 1
+     - a copy of every record, one record per transfer, ``tlast`` always 1
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 18-bit byte address, 32-bit data, ``awprot`` and ``arprot`` ignored
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+A transfer "at edge n" means that the valid and ready signals of the port are both sampled high at
+rising edge n of ``clk``. ``m_dec`` has no ready, so a record is transferred at every edge at which
+``m_dec_valid`` is sampled high.
+
+Records
+-------
+
+Every record on ``m_dec_data`` and ``m_log_tdata`` has this layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 127:64
+     - timestamp
+     - ``s_axis_tuser`` of the first beat of the frame that carried the message
+   * - 63:35
+     - sequence
+     - message sequence number (29 bits, wraps); the first retracted number for a retract
+   * - 34:13
+     - score
+     - 22-bit signed score; 0 for a flagged pass and a retract
+   * - 12:5
+     - instrument
+     - ``INST_CAM`` index of the message; for a retract, the span of retracted sequence numbers
+   * - 4:3
+     - action
+     - 0 pass, 1 buy, 2 sell; 0 for a flagged pass and a retract
+   * - 2
+     - context
+     - context id used by the message; 0 for a retract
+   * - 1:0
+     - kind
+     - 0 decision, 1 flagged pass, 2 retract
+
+Latency
+~~~~~~~
+
+The record of a message whose outcome arises in the beat transferred at edge n is transferred on
+``m_dec`` at edge n + 10. The outcome arises in the beat that holds the last byte of the trigger
+field or, for a message that ends without its trigger, in the beat that holds the last present byte
+of the message. The delay is the same for every type, instrument, model, context and alignment, and
+it does not depend on ``m_log_tready``.
+
+Frame parsing
+-------------
+
+Frame byte offsets below count from the first byte of the destination MAC address. Multi-byte
+header fields are big-endian. A frame is parsed as follows.
+
+1. Bytes 12 and 13 are the EtherType. If it is 0x8100, bytes 14 to 17 are one 802.1Q tag, the tag
+   control information is ignored and the EtherType is taken again from bytes 16 and 17. The IPv4
+   header starts at H = 14, or H = 18 with a tag.
+2. The EtherType must be 0x0800. A second 0x8100 tag is not parsed and discards the frame.
+3. Byte H holds the version, which must be 4, and the header length IHL in 32-bit words, which must
+   be 5 or more. Options are skipped.
+4. The 16-bit ones' complement sum of the IHL*2 header words, including the checksum field, must be
+   0xFFFF.
+5. The more-fragments flag and the fragment offset (bytes H+6 and H+7, mask 0x3FFF) must be zero.
+6. The protocol at byte H+9 must be 17. The destination address is bytes H+16 to H+19. The IPv4
+   total length is not checked.
+7. The UDP header starts at U = H + 4*IHL. The destination port is bytes U+2 and U+3 and the UDP
+   length is bytes U+4 and U+5. The UDP length must be 8 or more. The UDP checksum is not checked.
+8. The payload is frame bytes U+8 to U+len-1, where len is the UDP length. Bytes of the frame after
+   the payload (Ethernet padding) are ignored.
+
+A frame is discarded, and counted in ``RX_DISCARDED``, if it has one beat (a runt), if it fails any
+rule above, or if it ends before byte U+7. A frame that passes the rules is a datagram. It is
+filtered (next section) and, if rejected, counted in ``RX_FILTERED``. A datagram whose frame ends
+before byte U+len-1 is truncated and is counted in ``RX_TRUNCATED``. Its present payload is
+processed as far as it goes. Every frame is counted in ``RX_FRAMES``, and every frame whose last
+beat carries the FCS-error flag in ``RX_FCS_ERRORS``, whatever the parse result.
+
+The FCS-error flag is only known at the last beat, so messages of an errored frame are processed as
+usual, and their records are suppressed or retracted as described in `Errored frames`_.
+
+Filter
+~~~~~~
+
+Sixteen filter entries decide which datagrams are processed. Entry k matches a datagram when
+``FILTER[k].ENABLE`` is set, and ``PORT_ENABLE`` is clear or the UDP destination port equals
+``PORT``, and ``GROUP_ENABLE`` is clear or the IPv4 destination address equals ``GROUP``. An enabled
+entry with both match enables clear matches every datagram. A datagram is processed when at least
+one entry matches. A rejected datagram yields no message, consumes no sequence number and changes
+no state.
+
+Global configuration (filters, framing and the type byte offset) is sampled when the first beat of
+a frame is transferred. A write whose response is transferred at edge b applies to a frame whose
+first beat is transferred at edge f if b + 2 <= f, and not if the write's data was transferred at an
+edge at or after f. In between the order is free.
+
+Messages
+--------
+
+Delineation
+~~~~~~~~~~~
+
+Payload offsets count from the first payload byte. Let P be the declared payload length (UDP length
+minus 8) and Q <= P the number of payload bytes present in the frame. The first ``HDR_LEN`` bytes
+of the payload are a datagram header and are skipped. Messages then follow back to back. Starting
+with the cursor c = ``HDR_LEN`` and no accepted messages, delineation repeats these steps.
+
+1. If c >= P or c >= Q, delineation ends.
+2. If 8 messages have been accepted, one rejection is counted and delineation ends.
+3. If fewer than 16 bytes are present (c + 16 > Q), one rejection is counted and delineation ends.
+4. The length field is read at message offset ``LEN_OFFSET`` (0 to 15), one byte or, with
+   ``LEN_WIDE``, two bytes in the order given by ``LEN_BIG_ENDIAN``. The message length is
+   m = field + ``LEN_ADJUST`` (signed 16-bit), computed exactly. If m < 16, one rejection is counted
+   and delineation ends.
+5. The message is accepted. It occupies payload bytes c to c + m - 1, and its present bytes are
+   those below min(c + m, P, Q). Then c = c + m.
+
+Rejections are counted in ``MSG_REJECTED`` and accepted messages in ``MSG_ACCEPTED``. Every accepted
+message receives the next sequence number, starting from 0 after reset and wrapping at 2^29. An
+accepted message always has at least 16 present bytes. The end of one message and the start of the
+next may fall in the same beat.
+
+A message's beats are the beats of ``s_axis`` that hold at least one of its present bytes. Message
+offset o of a message that starts at payload offset c is frame byte U + 8 + c + o.
+
+Types
+~~~~~
+
+The type byte is at message offset ``TYPE_OFFSET`` (0 to 15). The message's context (see
+`Contexts`_) holds a table of 16 types. Type t matches when ``TYPE[t].ENABLE`` is set and
+``TYPE[t].CODE`` equals the type byte. The lowest matching t is the message's type. A message that
+matches no type has an unknown type.
+
+Each type has 16 field descriptors. Descriptor d of type t, when ``DESC.ENABLE`` is set, names the
+``LENGTH`` (1 to 8) bytes at message offsets ``OFFSET`` to ``OFFSET + LENGTH - 1``. The field's end is
+its last offset. The bytes are taken little-endian (the byte at ``OFFSET`` is least significant) or,
+with ``BIG_ENDIAN``, big-endian, and the value is zero-extended or, with ``SIGNED``, sign-extended.
+A field is present when all its bytes are present bytes of the message.
+
+``TYPE[t].KEY`` and ``TYPE[t].TRIGGER`` name two of the type's descriptors. The key field's bytes,
+assembled in the same way and zero-extended to 64 bits whatever ``SIGNED`` says, are the instrument
+key. The beat that holds the trigger field's last byte is the trigger beat. The ARM checks ensure
+that the key ends at or before the trigger and that the trigger ends at message offset 15 or later.
+
+Field lanes
+~~~~~~~~~~~
+
+Each beat of a message can carry at most 4 of the message's fields. A field belongs to the beat that
+holds its last byte. The enabled, present descriptors of the beat (key and trigger included) are
+ordered by their end offset and then by descriptor index, and the first 4 are delivered. The others
+are missing for that message and each is counted in ``FIELD_OVERFLOW``. Delivery never depends on
+which beats other messages occupy.
+
+Only fields that end at or before the trigger's end feed features. Fields that end later feed state
+updates only.
+
+Instruments
+~~~~~~~~~~~
+
+The key is looked up in the 256-entry ``INST_CAM``. A key matches entry i when ``INST_CAM[i]`` is
+valid and its key equals the message key. The lowest matching index is the message's instrument.
+No match is a CAM miss. The action thresholds of the instrument (``INST_ACT[i]``) and its state
+words are read when the key is looked up, and the message keeps them until its outcome, whatever
+happens to the tables afterwards.
+
+Per-instrument state
+~~~~~~~~~~~~~~~~~~~~
+
+Each instrument has 8 state words of 64 bits, zero after reset and after a commit that clears them.
+A message that hits in the CAM reads the words of its instrument as they stand after the updates of
+every earlier accepted message. At the end of a message that hit, each word w is updated by the
+rule ``TYPE[t].UPDATE[w]`` of the message's type and context, using the value v of the rule's
+descriptor, modulo 2^64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Name
+     - New word
+   * - 0
+     - keep
+     - unchanged
+   * - 1
+     - load
+     - v
+   * - 2
+     - add
+     - word + v
+   * - 3
+     - subtract
+     - word - v
+   * - 4
+     - increment
+     - word + 1
+   * - 5
+     - clear
+     - 0
+   * - 6, 7
+     - reserved
+     - unchanged
+
+A rule whose descriptor is missing for the message (not present, or without a lane) leaves the word
+unchanged. Ops 4 and 5 need no descriptor and always apply. The updates are applied for decisions
+and flagged passes, including messages whose record is later suppressed or retracted because of an
+FCS error. A message dropped as no model, unknown type, no key or CAM miss updates nothing.
+
+If ``INST_CAM[i]`` is committed (see `Live tables`_) after a message looked up entry i and before
+the message's update is written, the update is discarded. Later messages never see it.
+
+Features
+~~~~~~~~
+
+The message's context holds 32 features. Feature f is enabled by ``FEAT[f].ENABLE`` and takes its
+field from descriptor ``FEAT[f].DESC`` of the message's type. Its value is
+
+``sat16(((x - s) - OFFSET) >>> SHIFT)``
+
+computed exactly in 67-bit signed arithmetic, where x is the field value (65-bit signed after its
+extension), s is state word ``FEAT[f].WORD`` as a signed 64-bit number when ``FEAT[f].STATE`` is set
+and 0 otherwise, ``OFFSET`` is a signed 32-bit number, ``SHIFT`` is 0 to 15 and ``>>>`` is an
+arithmetic shift. ``sat16`` clamps to -32768 to 32767.
+
+Feature f is present for the message when all of these hold:
+
+* it is enabled and its descriptor's field was delivered in a lane;
+* the field ends at or before the trigger's end;
+* if it uses a state word, the field ends at or after the key's end, whatever the beat alignment;
+* it finds a feature lane.
+
+A beat can carry at most 8 features. A feature belongs to the beat of its field. Among the features
+of one beat that meet the first three conditions, the 8 with the lowest indices get lanes. The rest
+are missing and each is counted in ``FEATURE_OVERFLOW``. A message that starts inside a beat shared
+with the previous message has its first beat's features and its second beat's features counted
+separately, so the same message gives the same features at every byte alignment where no single
+beat exceeds 4 fields or 8 features.
+
+Bins
+~~~~
+
+The comparator pool holds 1,024 entries. Entry c with ``POOL[c].VALID`` set belongs to feature
+``POOL[c].FEATURE`` at rank ``POOL[c].RANK`` and holds the signed threshold ``POOL[c].THRESHOLD``.
+The entries of one feature form one run of consecutive indices with ranks 0, 1, 2 and so on,
+at most 31 entries, with thresholds in non-decreasing order. The bin of a present feature with value
+v is the number of its thresholds that are less than or equal to v, 0 to 31. A feature without
+entries has bin 0.
+
+Trees
+~~~~~
+
+Tree t has 63 nodes. Node n holds ``FEATURE``, ``RANK`` and ``DEFAULT_RIGHT``. If its feature is
+present, the node goes right when the feature's bin is greater than ``RANK`` and left otherwise. If
+its feature is missing, the node goes right when ``DEFAULT_RIGHT`` is set. Starting at node 0, the
+left child of node i is 2i+1 and the right child is 2i+2. After six steps the walk reaches i = 63
++ l, and l (0 to 63) is the leaf, so the first direction is the leaf index's most significant bit.
+
+The score is ``sat22(BIAS + sum over t of LEAF[t][l_t])``, where the leaves are signed 16-bit
+values, ``BIAS`` is a signed 22-bit value and ``sat22`` clamps to -2^21 to 2^21 - 1. The action
+compares the score with the instrument's signed 22-bit thresholds: buy when score >= ``BUY``,
+otherwise sell when score <= ``SELL``, otherwise pass.
+
+Outcomes
+--------
+
+Every accepted message has exactly one outcome, which is either one record on ``m_dec`` or one
+counted drop. Records and drops leave in sequence order. The outcome is the first that applies in
+this list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Outcome
+     - Condition
+     - Counter
+   * - 1
+     - suppressed
+     - the frame's FCS-error flag arrived at least 4 cycles before the record was due
+     - ``DROP_FCS``
+   * - 2
+     - no model
+     - no context was valid when the message was accepted
+     - ``DROP_NO_MODEL``
+   * - 3
+     - unknown type
+     - the type byte matched no type
+     - ``DROP_UNKNOWN_TYPE``
+   * - 4
+     - no key
+     - the message ended before its key field was present
+     - ``DROP_NO_KEY``
+   * - 5
+     - CAM miss
+     - the key matched no valid entry
+     - ``DROP_CAM_MISS``
+   * - 6
+     - flagged pass
+     - the message ended without its trigger field present
+     - ``FLAGGED_PASS``
+   * - 7
+     - decision
+     - the trigger field was present
+     - ``DEC_PASS``, ``DEC_BUY`` or ``DEC_SELL``
+
+A flagged pass is a record of kind 1 with action pass and score 0. A decision is a record of kind 0.
+Drops produce no record. The outcome of every accepted message is due at edge n + 10 as given in
+`Latency`_, whether it is a record or a drop.
+
+Errored frames
+~~~~~~~~~~~~~~
+
+Let the last beat of frame F, carrying the FCS-error flag, be transferred at edge E. Every outcome
+of F due at edge E + 4 or later is suppressed and counted in ``DROP_FCS``. If at least one record of
+F was transferred at edge E + 3 or earlier, a retract record is transferred at exactly edge E + 4.
+Its sequence field is the first such record's sequence number and its instrument field is the span,
+the last such record's sequence number minus the first plus one (1 to 8). Drops of F that lie
+between them have no record of their own. The retract's timestamp is F's, and its score, action and
+context are 0. Retracts are counted in ``RETRACTS``. An errored frame never blocks or undoes a
+state update.
+
+Contexts
+--------
+
+The model lives in two complete copies, contexts 0 and 1. One is active, and the other is the shadow
+that firmware writes through the ``SHADOW`` window. The context image is the list of 32-bit words
+below, in address order. Bits not listed read as 0 and ignore writes, and words not listed read as
+0.
+
+.. list-table:: Context image (word addresses)
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+   * - 0x0000 + 32t
+     - ``TYPE[t].CFG``
+     - ``ENABLE`` [31], ``TRIGGER`` [15:12], ``KEY`` [11:8], ``CODE`` [7:0]
+   * - 0x0001 + 32t + d
+     - ``TYPE[t].DESC[d]``
+     - ``ENABLE`` [31], ``SIGNED`` [30], ``BIG_ENDIAN`` [29], ``LENGTH-1`` [26:24], ``OFFSET`` [7:0]
+   * - 0x0011 + 32t + w
+     - ``TYPE[t].UPDATE[w]``
+     - ``OP`` [18:16], ``DESC`` [3:0]
+   * - 0x0200 + 2f
+     - ``FEAT[f].CFG``
+     - ``ENABLE`` [31], ``STATE`` [30], ``WORD`` [26:24], ``DESC`` [19:16], ``SHIFT`` [3:0]
+   * - 0x0201 + 2f
+     - ``FEAT[f].OFFSET``
+     - signed offset [31:0]
+   * - 0x0240
+     - ``BIAS``
+     - signed bias [21:0]
+   * - 0x0400 + c
+     - ``POOL[c]``
+     - ``VALID`` [31], ``FEATURE`` [28:24], ``RANK`` [20:16], ``THRESHOLD`` [15:0]
+   * - 0x0800 + 64t + n
+     - ``NODE[t][n]``
+     - ``DEFAULT_RIGHT`` [16], ``RANK`` [12:8], ``FEATURE`` [4:0]; n = 63 is reserved
+   * - 0x1000 + 64t + l
+     - ``LEAF[t][l]``
+     - signed leaf [15:0]
+
+The image is words 0 to 6143 (0x17FF). In a build with fewer trees or comparators the missing
+entries read as 0 and ignore writes, and the image keeps its size. The threshold runs of the
+requirements' notation map to the pool as ``THR[f][k] = POOL[b + k]`` for the run's first entry b.
+
+Loading and swapping
+~~~~~~~~~~~~~~~~~~~~
+
+1. Write every word of the shadow copy through ``SHADOW`` (word w at byte address 0x20000 + 4w).
+2. Write ``CTX_CRC_EXPECT`` with the CRC-32 of the image.
+3. Write ``CTX_ARM`` with 1. ``CTX_STATUS.STATE`` becomes ``SCANNING``.
+4. The block reads the shadow image in address order, four words per cycle, computes its CRC-32 and
+   runs the ARM checks. The CRC is zlib's ``crc32`` over the 24,576 image bytes, each word
+   little-endian (bits 7:0 first), with the implemented bits only. ``CTX_CRC_SEEN`` shows the result.
+5. On a failure, ``STATE`` returns to ``IDLE``, ``FAILED`` is set with its ``FAIL_CODE``, the
+   ``ARM_FAILED`` interrupt is raised and nothing else changes.
+6. On success, ``ACTIVE`` flips at once, the model becomes valid, ``SWAPS`` counts one and ``STATE``
+   becomes ``DRAINING``. ``CTX_SWAP_SEQ`` is set to the sequence number the next accepted message
+   will get. That message, and every later one, uses the new context. Every earlier message keeps
+   the context it was accepted with.
+7. When no message of the old context remains in flight, ``STATE`` returns to ``IDLE``, ``SWAPPED``
+   is set and the ``SWAPPED`` interrupt is raised. On an idle line this happens a few cycles after
+   the flip. The old copy is now the shadow.
+
+A message is in flight from its acceptance until its outcome has been resolved and its state
+update written. ``SWAPPED`` is set no later than 16 cycles after the last beat of the last message
+of the old context.
+
+To roll back, write ``CTX_CRC_EXPECT`` with the old image's CRC and ``CTX_ARM`` with 1 without
+writing the shadow. The old copy is scanned and swapped in the same way.
+
+While ``STATE`` is not ``IDLE``, a read or write of the ``SHADOW`` window, a write of
+``CTX_CRC_EXPECT`` and a write of ``CTX_ARM`` get SLVERR and change nothing. A write of ``CTX_ARM``
+with bit 0 clear does nothing.
+
+ARM checks
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 1 (CRC)
+     - the computed CRC equals ``CTX_CRC_EXPECT``
+   * - 2 (pool)
+     - the valid pool entries of each feature form one run of consecutive indices with ranks 0, 1,
+       2 and so on (so at most 31 entries, because rank 31 is refused), with non-decreasing signed
+       thresholds, and no feature has two runs
+   * - 3 (type)
+     - in every enabled type, the key and trigger descriptors are enabled, every enabled descriptor
+       ends at or after ``TYPE_OFFSET``, the key ends at or before the trigger, and the trigger ends
+       at offset 15 or later
+   
+The checks are evaluated in the order CRC, pool, type, and the first failure is reported.
+
+Live tables
+-----------
+
+``INST_CAM`` and ``INST_ACT`` have one copy each and can be written while traffic runs.
+
+A key is committed to ``INST_CAM[i]`` in two steps. Writes to ``KEY_LO`` and ``KEY_HI`` of any entry
+go to one shared staging key. A write of ``CTRL`` with ``COMMIT`` set then copies the staging key and
+the written ``VALID`` bit into entry i at once, so a lookup never sees half a key. With
+``CLEAR_STATE`` set, the commit also clears the instrument's state words to zero. Reading
+``KEY_LO``, ``KEY_HI`` and ``CTRL`` returns the entry's committed key and valid bit.
+
+A write of ``INST_ACT[i].BUY`` goes to a staging register, and a write of ``INST_ACT[i].SELL`` writes
+both thresholds of entry i at once.
+
+Timing of live writes. Let a write's data be transferred at edge w and its response at edge b, and
+let the message's key field end in the beat transferred at edge k and its last present byte in the
+beat transferred at edge e.
+
+* A commit or ``INST_ACT`` write with b + 8 <= k is seen by the message's lookup. One with w >= k + 8
+  is not. In between the order is free.
+* A commit to the message's instrument with w >= k + 8 and b + 8 <= e discards the message's state
+  update. One with w >= e + 8 does not. Otherwise the order is free.
+
+Register map
+------------
+
+All registers are 32 bits wide at 4-byte aligned byte addresses. Address bits 1:0 are ignored. A
+write needs ``wstrb`` = 0xF. The table lists every implemented address, and an access to any other
+address gets SLVERR. A write of a read-only register and a write with another ``wstrb`` get SLVERR
+and change nothing. A read of ``CTX_ARM`` returns 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00000
+     - ``ID``
+     - RO
+     - 0x4B570001
+     - block identifier and version
+   * - 0x00004
+     - ``BUILD0``
+     - RO
+     - 
+     - trees [7:0], depth [11:8], features [23:16], latency [31:24]
+   * - 0x00008
+     - ``BUILD1``
+     - RO
+     - 
+     - comparators [15:0], instruments [31:16]
+   * - 0x00010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - ``SWAPPED`` [0], ``ARM_FAILED`` [1], ``RETRACT`` [2], ``LOG_DROP`` [3]
+   * - 0x00014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x00020
+     - ``FRAME_HDR``
+     - RW
+     - 0
+     - ``HDR_LEN`` [7:0]
+   * - 0x00024
+     - ``FRAME_LEN``
+     - RW
+     - 0x00000300
+     - ``LEN_ADJUST`` [31:16], ``LEN_BIG_ENDIAN`` [9], ``LEN_WIDE`` [8], ``LEN_OFFSET`` [3:0]
+   * - 0x00028
+     - ``TYPE_OFFSET``
+     - RW
+     - 0x2
+     - ``TYPE_OFFSET`` [3:0]
+   * - 0x00100 + 8k
+     - ``FILTER[k].CFG``
+     - RW
+     - 0
+     - ``ENABLE`` [31], ``PORT_ENABLE`` [17], ``GROUP_ENABLE`` [16], ``PORT`` [15:0]
+   * - 0x00104 + 8k
+     - ``FILTER[k].GROUP``
+     - RW
+     - 0
+     - IPv4 address [31:0]
+   * - 0x00200
+     - ``CTX_STATUS``
+     - RO
+     - 0
+     - ``STATE`` [1:0] (0 ``IDLE``, 1 ``SCANNING``, 2 ``DRAINING``), ``ACTIVE`` [2], ``MODEL_VALID``
+       [3], ``SWAPPED`` [4], ``FAILED`` [5], ``FAIL_CODE`` [11:8]
+   * - 0x00204
+     - ``CTX_CRC_EXPECT``
+     - RW
+     - 0
+     - expected CRC-32
+   * - 0x00208
+     - ``CTX_ARM``
+     - WO
+     - 
+     - ``ARM`` [0]
+   * - 0x0020C
+     - ``CTX_SWAP_SEQ``
+     - RO
+     - 0
+     - sequence number of the first message of the newest context [28:0]
+   * - 0x00210
+     - ``CTX_CRC_SEEN``
+     - RO
+     - 0
+     - CRC-32 computed by the last scan
+   * - 0x00400 + 8n
+     - ``COUNTER[n].LO``
+     - RO
+     - 0
+     - counter bits 31:0; the read also copies bits 63:32 to the snapshot
+   * - 0x00404 + 8n
+     - ``COUNTER[n].HI``
+     - RO
+     - 0
+     - the snapshot taken by the latest ``LO`` read of any counter
+   * - 0x01000 + 16i
+     - ``INST_CAM[i].KEY_LO``
+     - RW
+     - 
+     - write: staging key [31:0]; read: entry key [31:0]
+   * - 0x01004 + 16i
+     - ``INST_CAM[i].KEY_HI``
+     - RW
+     - 
+     - write: staging key [63:32]; read: entry key [63:32]
+   * - 0x01008 + 16i
+     - ``INST_CAM[i].CTRL``
+     - RW
+     - 0
+     - ``COMMIT`` [0] (write only), ``VALID`` [1], ``CLEAR_STATE`` [2] (write only)
+   * - 0x03000 + 8i
+     - ``INST_ACT[i].BUY``
+     - RW
+     - 
+     - signed buy threshold [21:0], read sign-extended to 32 bits
+   * - 0x03004 + 8i
+     - ``INST_ACT[i].SELL``
+     - RW
+     - 
+     - signed sell threshold [21:0], read sign-extended to 32 bits
+   * - 0x20000 + 4w
+     - ``SHADOW[w]``
+     - RW
+     - 
+     - word w of the shadow image, w = 0 to 6143
+
+Counters are 64 bits and never wrap in practice. Reading ``LO`` and then ``HI`` of one counter gives
+a consistent 64-bit value.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - ``RX_FRAMES``
+     - frames (last beats) received
+   * - 1
+     - ``RX_DISCARDED``
+     - frames discarded by parsing
+   * - 2
+     - ``RX_FILTERED``
+     - datagrams rejected by the filter
+   * - 3
+     - ``RX_TRUNCATED``
+     - processed datagrams whose frame ended before the UDP length
+   * - 4
+     - ``RX_FCS_ERRORS``
+     - frames whose last beat had the FCS-error flag
+   * - 5
+     - ``MSG_ACCEPTED``
+     - accepted messages
+   * - 6
+     - ``MSG_REJECTED``
+     - rejections in delineation (short remnant, short length, ninth message)
+   * - 7, 8, 9
+     - ``DEC_PASS``, ``DEC_BUY``, ``DEC_SELL``
+     - decision records by action
+   * - 10
+     - ``FLAGGED_PASS``
+     - flagged-pass records
+   * - 11
+     - ``DROP_NO_MODEL``
+     - drops, no model
+   * - 12
+     - ``DROP_UNKNOWN_TYPE``
+     - drops, unknown type
+   * - 13
+     - ``DROP_NO_KEY``
+     - drops, no key
+   * - 14
+     - ``DROP_CAM_MISS``
+     - drops, CAM miss
+   * - 15
+     - ``DROP_FCS``
+     - outcomes suppressed by an FCS error
+   * - 16
+     - ``RETRACTS``
+     - retract records
+   * - 17
+     - ``SWAPS``
+     - successful ARMs
+   * - 18
+     - ``FIELD_OVERFLOW``
+     - fields without a lane, in messages with a valid model and a known type
+   * - 19
+     - ``FEATURE_OVERFLOW``
+     - features without a lane, in messages with a valid model and a known type
+   * - 20
+     - ``LOG_DROPS``
+     - records not copied to the log because its FIFO was full
+
+Log stream
+----------
+
+Every record transferred on ``m_dec``, retracts included, is written at the same edge into a
+16-entry FIFO that drains to ``m_log``. If the FIFO is full at that edge, the copy is dropped,
+``LOG_DROPS`` counts one and the ``LOG_DROP`` interrupt is raised. The log keeps record order.
+
+Interrupt
+---------
+
+``IRQ_STATUS`` bits are set by their events (a swap completing, an ARM failing, a retract record,
+a dropped log copy) and cleared by writing 1. An event in the same cycle as the clearing write
+leaves the bit set. ``irq`` is high while any enabled status bit is set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - AXI4-Lite read and write in the same cycle
+     - the slave handles one write and one read at a time; when both are ready together the write
+       takes effect first and the read sees it
+   * - ``INST_CAM`` commit and a lookup of that entry, ``INST_ACT`` write and a lookup of that entry
+     - as given in `Live tables`_; inside the stated windows the order is free, but a lookup
+       always sees one whole entry, old or new
+   * - two commits to one entry during one message
+     - the message's state update is discarded, whatever the generation of the keys
+   * - counter read and an increment in the same cycle
+     - the read returns the value before the increment
+   * - shadow write and ``CTX_ARM``
+     - a shadow write accepted before the ARM write is scanned; once ``STATE`` leaves ``IDLE``,
+       shadow writes get SLVERR
+   * - second ``CTX_ARM`` before ``SWAPPED`` or failure
+     - SLVERR, no effect
+   * - ``IRQ_STATUS`` clear and a new event in the same cycle
+     - the bit stays set
+   * - record due and log FIFO full
+     - the record still leaves on ``m_dec``; only the copy is dropped

@@ -1,9 +1,13 @@
 // Kawau-GBDT top level
 
+`ifndef KW_BUILD
+`define KW_BUILD KW_CFG
+`endif
+
 module kw_top
   import kw_pkg::*;
 #(
-    parameter kw_cfg_t CFG = KW_CFG
+    parameter kw_cfg_t CFG = `KW_BUILD
 ) (
     input logic clk,
     input logic rst_n,

@@ -142,7 +142,7 @@ package kw_pkg;
 
   typedef struct packed {
     logic [TimestampWidth-1:0] timestamp;
-    logic [SequenceWidth-1:0]  sequence;
+    logic [SequenceWidth-1:0]  message_sequence;
     logic [ScoreWidth-1:0]     score;
     logic [7:0]                instrument;
     kw_action_e                action;

@@ -1,6 +1,9 @@
 // Derived widths
 // Include inside a module or package scope where CFG is declared.
 
+// Each includer uses only some of these widths, so unused ones are not reported.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam int unsigned InstIndexWidth = kw_pkg::kw_idx_w(CFG.instruments);
 localparam int unsigned FeatureIndexWidth = kw_pkg::kw_idx_w(CFG.features);
 localparam int unsigned DescIndexWidth = kw_pkg::kw_idx_w(CFG.descriptors);
@@ -16,3 +19,4 @@ localparam int unsigned FeatureLaneIndexWidth = kw_pkg::kw_idx_w(SlotFeatureLane
 localparam int unsigned NodesPerTree = kw_pkg::kw_nodes(CFG.depth);
 localparam int unsigned LeavesPerTree = 1 << CFG.depth;
 localparam int unsigned LeafIndexWidth = CFG.depth;
+/* verilator lint_on UNUSEDPARAM */

@@ -92,11 +92,11 @@ edge, what is registered for that beat's slot and which struct carries it.
      - Struct
    * - E0
      - the beat, with no logic in front of the capture flops (``kw_ingress``)
-     - 
+     - ``beat_t`` (from the capture flops)
    * - E1
-     - payload mask, frame status; message map and type (``kw_ingress``, ``kw_msgsplit``,
-       ``kw_extract``)
-     - ``beat_t``, ``frame_t``, ``split_t``
+     - frame status (``kw_ingress``); message map and acceptance (``kw_msgsplit``); type of both
+       copies (``kw_extract``)
+     - ``frame_t``, ``split_t``
    * - E2
      - slot, lane selects, key request, window, outcome event (``kw_extract``)
      - ``slot_t``, ``lsel_bus_t``, ``keyq_t``, ``window_t``
@@ -124,13 +124,19 @@ edge, what is registered for that beat's slot and which struct carries it.
      - record in the port register (``kw_align``)
      - ``kw_record_t``
 
-Three paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
+Three paths between the scoring units cross a unit boundary without a register, and each is
+deliberate. ``kw_instcam``'s
 encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
 ``kw_tree``'s path logic (``dirs_t``). ``kw_tree``'s final add and threshold compare drive
 ``kw_align``'s port register (``score_t``). Every other unit output is registered.
 
 ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract`` share the cycles from E0 to E3 and agree among
 themselves on ``beat_t`` and ``split_t``. Their outputs from E2 on are the contract for the rest.
+Inside the front end, ``beat_t`` describes a beat in its capture cycle. ``kw_ingress`` passes its
+capture flops and decodes the payload start, the payload end and the verdict from them in the same
+cycle, and ``kw_msgsplit`` delineates the beat and registers the message map at E1. ``split_t``
+carries the window and the first-slot start of the same beat in its capture cycle, for the type
+lookup in ``kw_extract``, and the message map one cycle later.
 
 Slot fields
 -----------

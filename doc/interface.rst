@@ -213,7 +213,9 @@ with the cursor c = ``HDR_LEN`` and no accepted messages, delineation repeats th
 2. If 8 messages have been accepted, one rejection is counted and delineation ends.
 3. If fewer than 16 bytes are present (c + 16 > Q), one rejection is counted and delineation ends.
 4. The length field is read at message offset ``LEN_OFFSET`` (0 to 15), one byte or, with
-   ``LEN_WIDE``, two bytes in the order given by ``LEN_BIG_ENDIAN``. The message length is
+   ``LEN_WIDE``, two bytes in the order given by ``LEN_BIG_ENDIAN``. With ``LEN_WIDE`` set and
+   ``LEN_OFFSET`` = 15, the byte at message offset 16 is not read and counts as 0, so the field is
+   always complete within the message's first 16 bytes. The message length is
    m = field + ``LEN_ADJUST`` (signed 16-bit), computed exactly. If m < 16, one rejection is counted
    and delineation ends.
 5. The message is accepted. It occupies payload bytes c to c + m - 1, and its present bytes are

@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and saw only the
+requirements and the plan. They worked concrete cases through it and recomputed its budgets. A
+second reading of the plan found five more cases (rows 12 to 16). Each row gives the failing case,
+its severity, the fix now in the design and the test or run that covers it. Test names are those of
+``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A 16-byte message starting at byte 0 of a beat, or one whose type byte lands in its trigger
+       beat, has its trigger in a beat whose type was not known a beat ahead. With a one-beat
+       lookahead its record would leave a cycle late or its state-based features would be missing.
+     - high
+     - No lookahead. A message's first slot is the beat that holds its byte 15, its start is
+       registered before that slot, the type is decoded at E1, lane selects at E2, fields and the
+       CAM at E3, and "minus state, shift, saturate" is one stage. L stays 10.
+     - ``latency_sweep``, ``msgsplit_extract`` unit test
+   * - 2
+     - Two messages share a beat and need the same comparators or node slots (two types mapping one
+       descriptor to one feature, or a swap whose old and new pool maps overlap). One message gets a
+       wrong bin and contexts mix.
+     - high
+     - Slots: from extraction on, each cycle serves exactly one message. A message that starts at
+       byte 1 or later is handled from the next beat, with its first partial beat taken from the
+       32-byte window.
+     - ``shared_beat``
+   * - 3
+     - A field that ends after the trigger but inside the trigger beat steers the trees at one
+       alignment and not at another.
+     - high
+     - Only fields ending at or before the trigger's end feed features. Later fields feed state
+       updates only.
+     - ``field_after_trigger``
+   * - 4
+     - A state-based feature whose field lands in the beat before the key is missing at one alignment
+       and present at another.
+     - medium
+     - A state-based feature whose field ends before the key's end is always missing.
+     - ``state_before_key``
+   * - 5
+     - A message without feature lanes resolves a bank that still holds the directions of message
+       m-2.
+     - medium
+     - Every message's first slot carries a start marker that loads its bank with the defaults.
+     - ``no_feature_lanes``
+   * - 6
+     - ARM on an idle line waits for a message that never comes, and the swap token can land on a
+       message of a datagram the filter rejects a cycle later.
+     - medium
+     - In-flight counts per context; ``SWAPPED`` as soon as the old count is zero; the token goes on
+       an accepted message only; a second ARM while pending gets SLVERR.
+     - ``swap``, ``ctx`` unit test
+   * - 7
+     - CAM slot 5 is rewritten from key A to key B while a message for A is in flight. Its update
+       lands in B's state and is forwarded to the next B message.
+     - high
+     - Any commit to a matched index marks the message and its pending write stale, and a stale
+       write is discarded and never forwarded (see row 13).
+     - ``cam_rewrite``, ``state`` unit test
+   * - 8
+     - Decision 100, CAM miss 101, decision 102, then an FCS error. A retract of "first 100, count 2"
+       leaves 102 standing.
+     - medium
+     - The retract carries the first sequence number and the span, last minus first plus one.
+     - ``retract``
+   * - 9
+     - A message starting at byte 1 or later is cut by the datagram end in its first beat while the
+       previous message triggers in that beat, so two records are due in one cycle.
+     - high
+     - A message is accepted only with at least 16 present bytes, so at most one outcome arises per
+       slot.
+     - ``remnant_cut``, ``msgsplit_extract`` unit test
+   * - 10
+     - At 8 trees and 256 comparators the design is still several hundred thousand cells, and config
+       stores written as arrays exceed the flow's 4,096-bit memory limit.
+     - high
+     - ``make pnr`` lays out unit by unit at reduced sizes from the one configuration struct. Stores
+       are per-entry registers, and the large RAMs go through ``kw_ram_1r1w``.
+     - ``make pnr``, ``make synth``
+   * - 11
+     - 1,000 swaps with a fresh model load each are about 18 million cycles, and 30 mutants that each
+       rebuild the full design take two hours.
+     - medium
+     - The swap test alternates two models by rollback and reloads every fiftieth swap. Mutant runs
+       may use a reduced build of the same struct and say so.
+     - ``swap_under_load``, CI wall time
+   * - 12
+     - A 31-byte message has two-byte fields ending at offsets 12, 14, 26, 28 and 30, each feeding two
+       features. Starting at byte 1 of a shared beat, all ten features fall in one slot and two lose
+       their lanes, so the score depends on the alignment.
+     - high
+     - A slot carries sixteen feature lanes, eight for each wire beat it gathers, and the limit of
+       eight features applies per wire beat.
+     - ``lane_alignment``
+   * - 13
+     - Two commits to one CAM entry during one long message (invalidate, then commit a new key with a
+       clear) restore a one-bit generation, so the stale update is written and read by the new
+       instrument.
+     - high
+     - No generation bit. A stale flag per in-flight message and pending write is set by any commit
+       to its index and never cleared.
+     - ``cam_rewrite``, ``state`` unit test
+   * - 14
+     - A message that has started but is not yet accepted when the context flips keeps the old
+       context, while the old context's count is zero, so firmware can overwrite the model it uses.
+     - high
+     - The context id, sequence number and in-flight count are all taken at acceptance, in the
+       message's first slot. A message not yet accepted at the flip takes the new context.
+     - ``accept_boundary``
+   * - 15
+     - A long message matches instrument A, then firmware rewrites ``INST_ACT[5]`` and commits key B to
+       entry 5 before the trigger. The decision used B's thresholds.
+     - medium
+     - ``INST_ACT`` is read with the state words at the key match and held with the message.
+     - ``act_in_flight``, ``state`` unit test
+   * - 16
+     - The plan did not say whether a message whose record is suppressed by an FCS error updates
+       state.
+     - medium
+     - An FCS error never blocks or undoes a state update. Only the no model, unknown type, no key
+       and CAM miss drops update nothing.
+     - ``retract``
+
+The budget reviewer estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the
+2.78 ns period. These stages are synthesized and timed per unit (``make synth-unit``).

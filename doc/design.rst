@@ -200,10 +200,13 @@ Every model store has two copies indexed by context id, and each stage reads the
 slot it is working on. The shadow write bus (``shw_t``) carries an image word address, the copy and
 the data. The readback bus (``rbq_t``) asks for four aligned words of one copy, and every contexted
 unit answers on its own ``rbd_t`` one cycle later with its words, or zero for addresses it does not
-own. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
+own. Word address + j of the request is returned in bits 32j+31:32j of
+``rbd_t``. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
 
 ``kw_msgsplit`` samples ``ctxs_t`` when it accepts a message and reports every acceptance to
-``kw_ctx`` (``acc_t``). ``kw_align`` reports every slot with ``last`` set (``ret_t``), which retires
+``kw_ctx`` (``acc_t``). ``acc_t.next_sequence`` is valid in every cycle and holds the sequence number
+the next accepted message will get, counting an acceptance reported in the same cycle. ``kw_ctx``
+samples it one cycle after the flip. ``kw_align`` reports every slot with ``last`` set (``ret_t``), which retires
 the message. ``kw_ctx`` counts each context's messages between the two and reports ``SWAPPED`` when
 the old context's count is zero after the flip, allowing for the acceptances still in its input
 register.

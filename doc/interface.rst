@@ -475,7 +475,8 @@ Loading and swapping
 
 1. Write every word of the shadow copy through ``SHADOW`` (word w at byte address 0x20000 + 4w).
 2. Write ``CTX_CRC_EXPECT`` with the CRC-32 of the image.
-3. Write ``CTX_ARM`` with 1. ``CTX_STATUS.STATE`` becomes ``SCANNING``.
+3. Write ``CTX_ARM`` with 1. ``CTX_STATUS.STATE`` becomes ``SCANNING``, and ``SWAPPED``, ``FAILED``
+   and ``FAIL_CODE`` are cleared.
 4. The block reads the shadow image in address order, four words per cycle, computes its CRC-32 and
    runs the ARM checks. The CRC is zlib's ``crc32`` over the 24,576 image bytes, each word
    little-endian (bits 7:0 first), with the implemented bits only. ``CTX_CRC_SEEN`` shows the result.
@@ -497,8 +498,8 @@ To roll back, write ``CTX_CRC_EXPECT`` with the old image's CRC and ``CTX_ARM`` 
 writing the shadow. The old copy is scanned and swapped in the same way.
 
 While ``STATE`` is not ``IDLE``, a read or write of the ``SHADOW`` window, a write of
-``CTX_CRC_EXPECT`` and a write of ``CTX_ARM`` get SLVERR and change nothing. A write of ``CTX_ARM``
-with bit 0 clear does nothing.
+``CTX_CRC_EXPECT`` and every write of ``CTX_ARM``, whatever bit 0 holds, get SLVERR and change
+nothing. In ``IDLE``, a write of ``CTX_ARM`` with bit 0 clear does nothing.
 
 ARM checks
 ~~~~~~~~~~

@@ -1,0 +1,118 @@
+# Kawau-GBDT build targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.SECONDEXPANSION:
+
+BUILD_DIR ?= build
+NPROC ?= $(shell nproc)
+PYTHON ?= python3
+export FLOW_HOME ?= /opt/orfs/flow
+
+FILE_LIST := rtl/kw_top.f
+WAIVERS := rtl/kw_lint.vlt
+RTL_DEPS := $(FILE_LIST) $(WAIVERS) $(wildcard rtl/*.sv rtl/*.svh)
+
+# Simulation builds
+SIM_DIR := $(BUILD_DIR)/sim
+SIM_BIN := $(SIM_DIR)/Vtb_top
+TB_LIST := dv/tb/tb.f
+TB_DEPS := $(wildcard dv/tb/* sw/*.h)
+# The generated C++ of the full design is about 80 MB in a few huge functions. At -O1 the
+# evaluation code takes twice as long to build as at -O0 but simulates nine times faster, so only
+# the initialization code builds at -O0. SIM_OPT changes the level of the evaluation code.
+SIM_OPT ?= -O1
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) \
+	--x-assign unique --x-initial unique --output-split 20000 \
+	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# C sources and waivers next to a testbench that its file list does not name
+c_sources = $(filter-out $(shell cat $(1) 2>/dev/null),$(wildcard $(dir $(1))*.c $(dir $(1))*.cc $(dir $(1))*.cpp $(dir $(1))*.vlt))
+
+# Elaboration runs at the layout build. At the shipped size Yosys needs over 7 GB and more than
+# 15 minutes; run it there with ELAB_BUILD=KW_CFG.
+ELAB_BUILD ?= KW_CFG_PNR
+
+# Synthesis and layout
+UNIT ?=
+export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feature kw_binner kw_node \
+	kw_tree kw_align kw_ctx kw_csr
+SYN_DIR := $(BUILD_DIR)/syn
+PNR_DIR := $(BUILD_DIR)/pnr
+
+.PHONY: help ci lint elab test sim synth synth-unit pnr clean
+
+help:
+	@echo "make ci                  lint, elab and test, as CI runs them"
+	@echo "make lint                Verilator -Wall and slang on the shipped, layout and proof builds"
+	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
+	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
+	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
+	@echo "make synth-unit UNIT=u   the same for one unit"
+	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
+	@echo "make clean               remove $(BUILD_DIR)/"
+
+ci: lint elab test
+
+lint:
+	@scripts/lint.sh $(BUILD_DIR)/lint
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: Yosys elaboration of kw_top at $(ELAB_BUILD)$(if $(filter KW_CFG_PNR,$(ELAB_BUILD)), (the layout build; the shipped size takes too long for CI)), log in $(BUILD_DIR)/elab/elab.log"
+	@TMPDIR=/tmp KW_BUILD=$(ELAB_BUILD) KW_FILE_LIST=$(FILE_LIST) KW_LOG=$(BUILD_DIR)/elab/elab.log /usr/bin/time -f "elab: %e s, %M KB" \
+		yosys -q -l $(BUILD_DIR)/elab/elab.log -c scripts/elab.tcl
+
+# Top-level testbench, one build for every test
+sim: $(SIM_BIN)
+
+$(SIM_BIN): $(RTL_DEPS) $(TB_DEPS)
+	@test -f $(TB_LIST) || { echo "sim: $(TB_LIST) is missing, the top-level testbench cannot be built"; exit 1; }
+	@mkdir -p $(SIM_DIR)
+	@echo "sim: building tb_top with Verilator, log in $(SIM_DIR)/build.log"
+	@start=$$(date +%s); \
+	if verilator $(VERILATOR_SIM_FLAGS) --top-module tb_top -Mdir $(SIM_DIR) -o Vtb_top \
+		$(WAIVERS) -f $(FILE_LIST) -f $(TB_LIST) $(call c_sources,$(TB_LIST)) >$(SIM_DIR)/build.log 2>&1; then \
+		echo "sim: built in $$(( $$(date +%s) - start )) s, $$(grep -c '^%Warning' $(SIM_DIR)/build.log || true) warnings"; \
+	else \
+		grep -E '^%Error|error:' $(SIM_DIR)/build.log | head -20; \
+		echo "sim: build FAILED after $$(( $$(date +%s) - start )) s"; exit 1; \
+	fi
+
+# Unit testbenches, dv/unit/<name>/tb.f with top module tb_<name>
+unit-%: $(BUILD_DIR)/unit/%/Vtb_% ;
+
+$(BUILD_DIR)/unit/%/Vtb_%: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
+	@test -f dv/unit/$*/tb.f || { echo "unit: dv/unit/$*/tb.f is missing"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "unit: building tb_$*, log in $(@D)/build.log"
+	@if verilator $(VERILATOR_SIM_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb_$* \
+		$(WAIVERS) -f dv/unit/$*/tb.f $(call c_sources,dv/unit/$*/tb.f) >$(@D)/build.log 2>&1; then \
+		echo "unit: tb_$* built"; \
+	else \
+		grep -E '^%Error|error:' $(@D)/build.log | head -20; \
+		echo "unit: tb_$* build FAILED"; exit 1; \
+	fi
+
+test:
+	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(NPROC) \
+		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+
+# Synthesis of the full design, or of one unit with UNIT=
+synth:
+	@scripts/orfs.sh synth kw_top KW_CFG $(SYN_DIR)/kw_top
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=, one of $(KW_UNITS)"; exit 1; }
+	@scripts/orfs.sh synth $(UNIT) KW_CFG $(SYN_DIR)/$(UNIT)
+
+# Layout of each unit at the layout build
+pnr:
+	@for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
+		scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)

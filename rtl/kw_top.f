@@ -1,0 +1,22 @@
++incdir+rtl
+rtl/kw_pkg.sv
+rtl/kw_reset_sync.sv
+rtl/kw_ram_1r1w.sv
+rtl/kw_ingress.sv
+rtl/kw_msgsplit.sv
+rtl/kw_extract_table.sv
+rtl/kw_extract.sv
+rtl/kw_instcam.sv
+rtl/kw_state.sv
+rtl/kw_feature.sv
+rtl/kw_binner.sv
+rtl/kw_node.sv
+rtl/kw_tree.sv
+rtl/kw_log_fifo.sv
+rtl/kw_align.sv
+rtl/kw_ctx_crc.sv
+rtl/kw_ctx_check.sv
+rtl/kw_ctx.sv
+rtl/kw_axil_slave.sv
+rtl/kw_csr.sv
+rtl/kw_top.sv

@@ -1,0 +1,70 @@
+# Netlist of one unit as kw_top elaborates it
+yosys -import
+
+set unit $::env(KW_UNIT)
+set build $::env(KW_BUILD)
+set output $::env(KW_OUTPUT)
+set memory_lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+
+# Replace every other unit with an empty module of the same header, which keeps the elaboration
+# small, and read the RAM tiles as black boxes
+set stub_file [file rootname $output]_stubs.sv
+set stubs [open $stub_file w]
+set sources {}
+set fp [open $::env(KW_FILE_LIST)]
+foreach line [split [read $fp] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "+*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  set name [file rootname [file tail $line]]
+  if {$name eq $unit || [lsearch -exact $::env(KW_UNITS) $name] < 0} {
+    lappend sources $line
+    continue
+  }
+  set source [open $line]
+  set text [read $source]
+  close $source
+  set first [string first "module " $text]
+  set last [string first ");" $text $first]
+  if {$first < 0 || $last < 0} {
+    puts "extract: no module header in $line"
+    exit 1
+  }
+  set header [string range $text $first [expr {$last + 1}]]
+  puts $stubs $header
+  foreach {match port} [regexp -all -inline -line {^\s*output\s+.*?(\w+)\s*,?\s*$} $header] {
+    puts $stubs "  assign $port = '0;"
+  }
+  puts $stubs "endmodule\n"
+}
+close $fp
+close $stubs
+lappend sources $stub_file
+
+read_liberty -lib $memory_lib
+read_slang -I rtl {*}$sources --top kw_top -D KW_BUILD=$build -D KW_RAM_MACRO \
+  --keep-hierarchy --ignore-assertions --unroll-limit 100000
+
+# Find the instance of the unit
+set modules {}
+foreach line [split [tee -q -s result.string ls] "\n"] {
+  set name [string trim $line]
+  if {[string match "${unit}\$kw_top.*" $name]} {
+    lappend modules $name
+  }
+}
+if {[llength $modules] != 1} {
+  puts "extract: expected one instance of $unit in kw_top, found [llength $modules]"
+  exit 1
+}
+set module [lindex $modules 0]
+
+# Keep its subtree, flattened, under the unit name
+hierarchy -top $module
+flatten
+yosys rename $module $unit
+yosys proc
+opt_clean
+write_verilog -noattr $output
+puts "extract: $unit written to $output"

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# ASAP7 synthesis and layout with ORFS
+set -euo pipefail
+
+mode=$1
+design=$2
+build=$3
+work=$(mkdir -p "$4" && cd "$4" && pwd)
+root=$(pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+file_list=rtl/kw_top.f
+export TMPDIR=/tmp
+start=$(date +%s)
+
+say() {
+  echo "$mode: [$(($(date +%s) - start)) s] $*"
+}
+
+# Sources: the RTL for kw_top, the elaborated instance for a unit
+if [[ $design == kw_top ]]; then
+  sources=$(grep -v -e '^\s*+' -e '^\s*#' "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
+else
+  say "extracting $design from kw_top at $build"
+  KW_UNIT=$design KW_BUILD=$build KW_OUTPUT="$work/$design.v" KW_FILE_LIST=$file_list \
+    FLOW_HOME=$flow_home \
+    yosys -q -l "$work/extract.log" -c scripts/extract_unit.tcl
+  sources="$work/$design.v"
+fi
+
+# Run ORFS
+orfs() {
+  make --no-print-directory -C "$work" -f "$flow_home/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" FLOW_HOME="$flow_home" NUM_CORES="$(nproc)" \
+    KW_ROOT="$root" KW_UNIT="$design" KW_BUILD="$build" KW_SOURCES="$sources" "$@"
+}
+say "ORFS synthesis of $design at $build, log in $work/orfs_synth.log"
+orfs synth >"$work/orfs_synth.log" 2>&1 || {
+  tail -20 "$work/orfs_synth.log"
+  say "FAILED in ORFS synthesis"
+  exit 1
+}
+netlist="$work/results/asap7/$design/base/1_2_yosys.v"
+say "netlist $netlist"
+
+# Time it at the slow corner
+KW_UNIT=$design KW_NETLIST=$netlist KW_ROOT=$root FLOW_HOME=$flow_home KW_REPORT="$work/timing.rpt" \
+  sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1 || {
+  tail -20 "$work/sta.log"
+  say "FAILED in OpenSTA"
+  exit 1
+}
+grep -E "^synth:" "$work/sta.log" | sed "s/^synth:/$mode:/" || true
+stat="$work/reports/asap7/$design/base/synth_stat.txt"
+if [[ -f $stat ]]; then
+  cells=$(awk '$NF == "cells" {print $1; exit}' "$stat")
+  area=$(awk -F: '/Chip area/ {gsub(/ /, "", $2); print $2; exit}' "$stat")
+  say "$design: $cells cells, $area um2 of cells and macros"
+fi
+say "synthesized in $(($(date +%s) - start)) s, timing report in $work/timing.rpt"
+
+# Lay out
+if [[ $mode == pnr ]]; then
+  say "ORFS layout of $design, log in $work/orfs_pnr.log"
+  orfs finish >"$work/orfs_pnr.log" 2>&1 || {
+    tail -20 "$work/orfs_pnr.log"
+    say "FAILED in ORFS layout"
+    exit 1
+  }
+  report="$work/reports/asap7/$design/base/6_finish.rpt"
+  grep -m4 -i -E 'design area|^tns|^wns|worst slack' "$report" | sed "s/^/$mode: /" || true
+  say "laid out in $(($(date +%s) - start)) s, reports in $work/reports"
+fi

@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+# Unit and top-level test runner
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+TEST_LIST = Path("dv/tests/tests.txt")
+GENERATOR = Path("dv/gen/kw_gen.py")
+UNIT_ROOT = Path("dv/unit")
+UNIT_PASS = re.compile(r"^\s*PASS(\s|:|$)")
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def read_test_list():
+    tests = []
+    for number, line in enumerate(TEST_LIST.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3 or not fields[1].isdigit() or fields[2] not in ("0", "1"):
+            raise ValueError(f"{TEST_LIST}:{number}: expected '<name> <seed> <0|1> [plusargs]'")
+        tests.append(
+            {
+                "kind": "top",
+                "name": fields[0],
+                "seed": int(fields[1]),
+                "known_issue": fields[2] == "1",
+                "plusargs": fields[3:],
+            }
+        )
+    return tests
+
+
+def unit_tests():
+    return [
+        {"kind": "unit", "name": path.parent.name, "seed": 1, "known_issue": False, "plusargs": []}
+        for path in sorted(UNIT_ROOT.glob("*/tb.f"))
+    ]
+
+
+def make(target, build_dir):
+    command = ["make", "--no-print-directory", f"BUILD_DIR={build_dir}", target]
+    return subprocess.run(command).returncode == 0
+
+
+def run_logged(command, log, timeout):
+    """Run a command into a log file; return (exit code, log text)."""
+    with open(log, "w") as stream:
+        try:
+            code = subprocess.run(
+                command, stdout=stream, stderr=subprocess.STDOUT, timeout=timeout
+            ).returncode
+        except subprocess.TimeoutExpired:
+            stream.write(f"\nrun_tests: timed out after {timeout} s\n")
+            code = "timeout"
+    return code, Path(log).read_text(errors="replace")
+
+
+def last_failure(text):
+    for line in reversed(text.splitlines()):
+        if re.search(r"TEST FAILED|%Error|%Fatal|Assertion|timed out|Traceback|Error", line):
+            return line.strip()[:160]
+    return ""
+
+
+def run_top(test, build_dir, timeout):
+    name, seed = test["name"], test["seed"]
+    out = build_dir / "tests" / f"{name}_{seed}"
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Generate the feed and the frames
+    code, text = run_logged(
+        [sys.executable, str(GENERATOR), "--test", name, "--seed", str(seed), "--out", str(out)],
+        out / "gen.log",
+        timeout,
+    )
+    if code != 0:
+        return False, f"generator exit {code}: {last_failure(text)}"
+
+    # Simulate
+    command = [
+        str(build_dir / "sim" / "Vtb_top"),
+        f"+TEST={name}",
+        f"+SEED={seed}",
+        f"+FEED={out / 'feed.txt'}",
+        f"+FRAMES={out / 'frames.txt'}",
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+        *test["plusargs"],
+    ]
+    (out / "command.txt").write_text(" ".join(command) + "\n")
+    code, text = run_logged(command, out / "sim.log", timeout)
+    passed = code == 0 and re.search(rf"^\s*TEST PASSED {re.escape(name)}\s*$", text, re.M)
+    if passed:
+        return True, ""
+    return False, f"exit {code}: {last_failure(text)}"
+
+
+def run_unit(test, build_dir, timeout):
+    name = test["name"]
+    out = build_dir / "unit" / name
+    command = [
+        str(out / f"Vtb_{name}"),
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{test['seed']}",
+        *test["plusargs"],
+    ]
+    code, text = run_logged(command, out / "sim.log", timeout)
+    if code == 0 and any(UNIT_PASS.match(line) for line in text.splitlines()):
+        return True, ""
+    return False, f"exit {code}: {last_failure(text)}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the unit and top-level tests.")
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--test", help="top-level test name or unit testbench folder")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
+    args = parser.parse_args()
+    build_dir = Path(args.build_dir)
+
+    # Refuse to run without the verification files
+    missing = [str(path) for path in (TEST_LIST, GENERATOR, Path("dv/tb/tb.f")) if not path.exists()]
+    if missing:
+        say(f"test: FAILED, missing {', '.join(missing)}; the tests cannot run")
+        return 1
+    try:
+        top = read_test_list()
+    except ValueError as error:
+        say(f"test: FAILED, {error}")
+        return 1
+    units = unit_tests()
+
+    # Select the tests
+    if args.test:
+        chosen = [t for t in top + units if t["name"] == args.test]
+        if args.seed is not None:
+            seeded = [t for t in chosen if t["seed"] == args.seed]
+            if not seeded and chosen:
+                seeded = [dict(chosen[0], seed=args.seed)]
+            elif not seeded:
+                seeded = [
+                    {"kind": "top", "name": args.test, "seed": args.seed, "known_issue": False,
+                     "plusargs": []}
+                ]
+            chosen = seeded
+        if not chosen:
+            say(f"test: FAILED, {args.test} is neither in {TEST_LIST} nor a folder of {UNIT_ROOT}")
+            return 1
+    else:
+        chosen = units + top
+    if not chosen:
+        say(f"test: FAILED, {TEST_LIST} lists no test")
+        return 1
+
+    # Build the testbenches
+    results = {}
+    runnable = []
+    if any(t["kind"] == "top" for t in chosen):
+        say("test: building the top-level testbench")
+        built = make("sim", build_dir)
+        for test in chosen:
+            if test["kind"] == "top":
+                if built:
+                    runnable.append(test)
+                else:
+                    results[id(test)] = (False, "top-level testbench did not build", 0.0)
+    for test in chosen:
+        if test["kind"] == "unit":
+            say(f"test: building unit testbench tb_{test['name']}")
+            if make(f"unit-{test['name']}", build_dir):
+                runnable.append(test)
+            else:
+                results[id(test)] = (False, f"tb_{test['name']} did not build", 0.0)
+
+    # Run them in parallel
+    total = len(chosen)
+    done = 0
+    for test in chosen:
+        if id(test) in results:
+            done += 1
+            say(f"[{done}/{total}] FAIL {label(test)}: {results[id(test)][1]}")
+
+    def run(test):
+        start = time.monotonic()
+        runner = run_top if test["kind"] == "top" else run_unit
+        try:
+            passed, reason = runner(test, build_dir, args.timeout)
+        except OSError as error:
+            passed, reason = False, str(error)
+        return test, passed, reason, time.monotonic() - start
+
+    say(f"test: running {len(runnable)} tests, {args.jobs} at a time")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run, test) for test in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            test, passed, reason, seconds = future.result()
+            done += 1
+            results[id(test)] = (passed, reason, seconds)
+            verdict = "PASS" if passed else ("KNOWN" if test["known_issue"] else "FAIL")
+            detail = f": {reason}" if reason else ""
+            say(f"[{done}/{total}] {verdict} {label(test)} ({seconds:.1f} s){detail}")
+
+    # Summarize
+    passed = [t for t in chosen if results[id(t)][0]]
+    failed = [t for t in chosen if not results[id(t)][0] and not t["known_issue"]]
+    known = [t for t in chosen if not results[id(t)][0] and t["known_issue"]]
+    cleared = [t for t in passed if t["known_issue"]]
+    lines = []
+    if failed:
+        lines.append("failed: " + ", ".join(label(t) for t in failed))
+    known_names = " (" + ", ".join(label(t) for t in known) + ")" if known else ""
+    lines.append(f"known issues: {len(known)}{known_names}")
+    if cleared:
+        lines.append("known issues now passing: " + ", ".join(label(t) for t in cleared))
+    lines.append(f"{len(passed)} passed, {len(failed)} failed")
+    (build_dir / "tests").mkdir(parents=True, exist_ok=True)
+    (build_dir / "tests" / "summary.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        say(line)
+    return 1 if failed else 0
+
+
+def label(test):
+    if test["kind"] == "unit":
+        return f"unit {test['name']}"
+    return f"{test['name']} seed {test['seed']}"
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,34 @@
+# Kawau-GBDT ORFS configuration
+
+# scripts/orfs.sh sets KW_ROOT, KW_UNIT, KW_BUILD and KW_SOURCES. A unit arrives
+# as a netlist of its elaborated instance, because its ports are structs of kw_top.
+export PLATFORM = asap7
+export DESIGN_NAME = $(KW_UNIT)
+export DESIGN_NICKNAME = $(KW_UNIT)
+export VERILOG_FILES = $(KW_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(KW_ROOT)/rtl
+export VERILOG_DEFINES = -D KW_RAM_MACRO -D KW_BUILD=$(KW_BUILD)
+export SDC_FILE = $(KW_ROOT)/syn/kw.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# RAM tiles
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100

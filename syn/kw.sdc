@@ -1,0 +1,70 @@
+# Kawau-GBDT timing constraints
+
+# The design and every unit share this file. Times are in picoseconds, the unit of the ASAP7
+# standard-cell libraries, which are read before the memory libraries.
+
+# Clock at 360 MHz
+set clock_period 2780
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+
+# Registered boundaries
+# Every unit output except the three below leaves a register, and every top-level port meets a
+# register in the MAC or the order-entry logic. A maximum of a fifth of the period covers the far
+# register's clock to output or setup plus buffering and the route between unit floorplans. The
+# minimum input delay is a fast-corner clock to output with no wire, and the minimum output delay is
+# the far register's hold time, so hold is checked with no credit for the route.
+set boundary_max [expr {0.2 * $clock_period}]
+set input_min 20
+set output_min -20
+
+set_input_delay -clock clk -max $boundary_max $inputs
+set_input_delay -clock clk -min $input_min $inputs
+set_output_delay -clock clk -max $boundary_max $outputs
+set_output_delay -clock clk -min $output_min $outputs
+
+# Combinational crossings between units
+# Three unit outputs are not registered. Each crossing gets one period, shared between the
+# producer (output delay) and the consumer (input delay). A port list that is empty in the
+# current design is skipped.
+proc kw_budget {pattern direction delay} {
+  if {$direction eq "in"} {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports]} {
+      set_input_delay -clock clk -max $delay $ports
+    }
+  } else {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports]} {
+      set_output_delay -clock clk -max $delay $ports
+    }
+  }
+}
+
+# The CAM match and encode in kw_instcam drive the state RAM address in kw_state. The consumer keeps
+# 900 ps for the address mux, the route to the RAM tiles and their 50 ps address setup.
+kw_budget ram_read_o* out 900
+kw_budget ram_read_i* in [expr {$clock_period - 900}]
+
+# The node bank next state in kw_node drives the path logic of kw_tree, which still has to select
+# a leaf from 64 through six levels, so the period is split evenly.
+kw_budget dirs_o* out [expr {$clock_period / 2}]
+kw_budget dirs_i* in [expr {$clock_period / 2}]
+
+# The final add and compare of kw_tree drive the record mux and port register of kw_align, which
+# needs 900 ps.
+kw_budget score_o* out 900
+kw_budget score_i* in [expr {$clock_period - 900}]
+
+# Reset
+# At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release
+# near the clock edge. A unit port rst_n is the synchronized reset and stays timed.
+if {[llength [get_ports -quiet s_axis_tvalid]] && [llength [get_ports -quiet rst_n]]} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# Output load of a few gate inputs, in femtofarads
+set_load 3.0 $outputs

@@ -1,0 +1,557 @@
+// Per-instrument state and action thresholds
+
+module kw_state
+  import kw_pkg::*;
+#(
+    parameter kw_cfg_t CFG = KW_CFG,
+    parameter type slot_t = logic,
+    parameter type camrd_t = logic,
+    parameter type field_bus_t = logic,
+    parameter type words_t = logic,
+    parameter type commit_t = logic,
+    parameter type actw_t = logic,
+    parameter type actq_t = logic,
+    parameter type actd_t = logic,
+    parameter type shw_t = logic,
+    parameter type rbq_t = logic,
+    parameter type rbd_t = logic
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input slot_t      slot_i,
+    input camrd_t     ram_read_i,
+    input field_bus_t field_i,
+
+    input  commit_t commit_i,
+    input  actw_t   act_write_i,
+    input  actq_t   act_query_i,
+    output actd_t   act_data_o,
+
+    input  shw_t shadow_i,
+    input  rbq_t readback_i,
+    output rbd_t readback_o,
+
+    output slot_t  slot_o,
+    output words_t words_o
+);
+
+  `include "kw_widths.svh"
+
+  localparam int unsigned Copies = 2;
+  localparam int unsigned Entries = CFG.instruments;
+  localparam int unsigned Words = CFG.state_words;
+  localparam int unsigned Types = CFG.types;
+  localparam int unsigned RowWidth = Words * StateWidth;
+  localparam int unsigned ActWidth = 2 * ScoreWidth;
+  localparam int unsigned WordsPerRead = 4;
+  localparam int unsigned TypeStrideWidth = $clog2(ImageTypeStride);
+  localparam int unsigned TypeSlotWidth = ImageAddrWidth - TypeStrideWidth;
+
+  // Image word fields of TYPE[t].UPDATE[w]
+  localparam int unsigned OpLsb = 16;
+  localparam int unsigned OpWidth = 3;
+  localparam int unsigned DescLsb = 0;
+
+  typedef struct packed {
+    logic [OpWidth-1:0]        op;
+    logic [DescIndexWidth-1:0] desc;
+  } rule_t;
+
+  typedef enum logic [1:0] {
+    MODE_KEEP,
+    MODE_ADD,
+    MODE_LOAD,
+    MODE_CLEAR
+  } mode_e;
+
+  // Update rules, two copies
+  rule_t rules[Copies][Types][Words];
+
+  for (genvar c = 0; c < Copies; c++) begin : g_copy
+    for (genvar t = 0; t < Types; t++) begin : g_type
+      for (genvar w = 0; w < Words; w++) begin : g_word
+        localparam logic [ImageAddrWidth-1:0] Address =
+            ImageAddrWidth'(ImageTypeBase + t * ImageTypeStride + ImageTypeUpdateBase + w);
+
+        rule_t rule_q;
+
+        always_ff @(posedge clk) begin
+          if (shadow_i.valid && shadow_i.copy == 1'(c) && shadow_i.address == Address) begin
+            rule_q <= '{
+                op: shadow_i.data[OpLsb+:OpWidth],
+                desc: shadow_i.data[DescLsb+:DescIndexWidth]
+            };
+          end
+        end
+
+        assign rules[c][t][w] = rule_q;
+      end
+    end
+  end
+
+  // Look up the rules of the slot's context and type
+  rule_t [Words-1:0] slot_rules;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      slot_rules[w] = '0;
+      if (32'(slot_i.type_index) < Types) begin
+        slot_rules[w] = rules[slot_i.context_id][slot_i.type_index][w];
+      end
+    end
+  end
+
+  // Pick each rule's descriptor out of the field lanes
+  logic [Words-1:0]                 lane_hit;
+  logic [Words-1:0][StateWidth-1:0] lane_value;
+
+  always_comb begin
+    lane_hit   = '0;
+    lane_value = '0;
+    for (int w = 0; w < Words; w++) begin
+      for (int l = 0; l < SlotFieldLanes; l++) begin
+        if (field_i[l].select.valid && field_i[l].select.desc == slot_rules[w].desc) begin
+          lane_hit[w]   = 1'b1;
+          lane_value[w] = lane_value[w] | field_i[l].value[StateWidth-1:0];
+        end
+      end
+    end
+  end
+
+  // Hold the captured values across the message's slots
+  logic [Words-1:0]                 capture_present_q;
+  logic [Words-1:0][StateWidth-1:0] capture_value_q;
+  logic [Words-1:0]                 field_present;
+  logic [Words-1:0][StateWidth-1:0] field_value;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      field_present[w] = lane_hit[w] || (!slot_i.first && capture_present_q[w]);
+      field_value[w]   = lane_hit[w] ? lane_value[w] : capture_value_q[w];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_present_q <= '0;
+    end else if (slot_i.valid) begin
+      capture_present_q <= field_present;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_i.valid) begin
+      capture_value_q <= field_value;
+    end
+  end
+
+  // Keep the slot's stale flag current
+  logic slot_commit_hit;
+  logic slot_stale;
+
+  assign slot_commit_hit = commit_i.valid && commit_i.index == slot_i.instrument;
+  assign slot_stale = slot_i.stale || (slot_i.hit && slot_commit_hit);
+
+  // Prepare the update at the message's last slot
+  logic                              update_request;
+  mode_e [Words-1:0]                 update_mode;
+  logic  [Words-1:0][StateWidth-1:0] update_operand;
+  logic  [Words-1:0]                 update_carry;
+
+  assign update_request = slot_i.valid && slot_i.last && slot_i.hit && !slot_stale &&
+      !slot_i.no_model && !slot_i.unknown_type;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      update_mode[w] = MODE_KEEP;
+      update_operand[w] = field_value[w];
+      update_carry[w] = 1'b0;
+      case (slot_rules[w].op)
+        UPDATE_LOAD: begin
+          if (field_present[w]) begin
+            update_mode[w] = MODE_LOAD;
+          end
+        end
+        UPDATE_ADD: begin
+          if (field_present[w]) begin
+            update_mode[w] = MODE_ADD;
+          end
+        end
+        UPDATE_SUBTRACT: begin
+          if (field_present[w]) begin
+            update_mode[w] = MODE_ADD;
+            update_operand[w] = ~field_value[w];
+            update_carry[w] = 1'b1;
+          end
+        end
+        UPDATE_INCREMENT: begin
+          update_mode[w] = MODE_ADD;
+          update_operand[w] = '0;
+          update_carry[w] = 1'b1;
+        end
+        UPDATE_CLEAR: begin
+          update_mode[w] = MODE_CLEAR;
+        end
+        default: begin
+          update_mode[w] = MODE_KEEP;
+        end
+      endcase
+    end
+  end
+
+  // The update is final once it leaves the slot. A later commit without CLEAR_STATE
+  // leaves it, and a later clear cancels its RAM write instead.
+  logic                                       update_valid_q;
+  logic  [InstIndexWidth-1:0]                 update_index_q;
+  mode_e [         Words-1:0]                 update_mode_q;
+  logic  [         Words-1:0][StateWidth-1:0] update_operand_q;
+  logic  [         Words-1:0]                 update_carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+      update_index_q <= '0;
+    end else begin
+      update_valid_q <= update_request;
+      update_index_q <= slot_i.instrument;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_request) begin
+      update_mode_q <= update_mode;
+      update_operand_q <= update_operand;
+      update_carry_q <= update_carry;
+    end
+  end
+
+  // Apply the rules to the message's words
+  words_t words_q;
+  words_t update_sum;
+  words_t update_words;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      update_sum[w] = words_q[w] + update_operand_q[w] + StateWidth'(update_carry_q[w]);
+      case (update_mode_q[w])
+        MODE_ADD: update_words[w] = update_sum[w];
+        MODE_LOAD: update_words[w] = update_operand_q[w];
+        MODE_CLEAR: update_words[w] = '0;
+        default: update_words[w] = words_q[w];
+      endcase
+    end
+  end
+
+  // Pending write
+  logic                        commit_clear;
+  logic                        pending_valid_q;
+  logic                        pending_cleared_q;
+  logic   [InstIndexWidth-1:0] pending_index_q;
+  words_t                      pending_words_q;
+  logic                        write_enable;
+
+  assign commit_clear = commit_i.valid && commit_i.clear_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q   <= 1'b0;
+      pending_cleared_q <= 1'b0;
+      pending_index_q   <= '0;
+    end else begin
+      pending_valid_q   <= update_valid_q;
+      pending_cleared_q <= commit_clear && commit_i.index == update_index_q;
+      pending_index_q   <= update_index_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid_q) begin
+      pending_words_q <= update_words;
+    end
+  end
+
+  // A clear in the write's own cycle needs no gate here, because the valid bit gives the
+  // clear priority and the row then reads as zero until its next write.
+  assign write_enable = pending_valid_q && !pending_cleared_q;
+
+  // Keep the written row one more cycle for a read sampled at the write edge
+  logic                        written_valid_q;
+  logic   [InstIndexWidth-1:0] written_index_q;
+  words_t                      written_words_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid_q <= 1'b0;
+      written_index_q <= '0;
+    end else begin
+      written_valid_q <= pending_valid_q && !pending_cleared_q;
+      written_index_q <= pending_index_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_valid_q) begin
+      written_words_q <= pending_words_q;
+    end
+  end
+
+  // Instrument valid bits
+  logic [Entries-1:0] entry_valid_q;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q[i] <= 1'b0;
+      end else if (commit_clear && commit_i.index == InstIndexWidth'(i)) begin
+        entry_valid_q[i] <= 1'b0;
+      end else if (write_enable && pending_index_q == InstIndexWidth'(i)) begin
+        entry_valid_q[i] <= 1'b1;
+      end
+    end
+  end
+
+  // State RAM
+  logic [RowWidth-1:0] ram_row;
+
+  kw_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(RowWidth)
+  ) u_state_ram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_enable_i  (ram_read_i.valid),
+      .read_address_i (ram_read_i.index),
+      .read_data_o    (ram_row),
+      .write_enable_i (write_enable),
+      .write_address_i(pending_index_q),
+      .write_data_i   (pending_words_q)
+  );
+
+  // INST_ACT copy for lookups
+  logic [ActWidth-1:0] act_row;
+  logic [ActWidth-1:0] act_register_row;
+
+  kw_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(ActWidth)
+  ) u_act_lookup_ram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_enable_i  (ram_read_i.valid),
+      .read_address_i (ram_read_i.index),
+      .read_data_o    (act_row),
+      .write_enable_i (act_write_i.valid),
+      .write_address_i(act_write_i.index),
+      .write_data_i   ({act_write_i.buy, act_write_i.sell})
+  );
+
+  // INST_ACT copy for register reads
+  kw_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(ActWidth)
+  ) u_act_register_ram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_enable_i  (act_query_i.valid),
+      .read_address_i (act_query_i.index),
+      .read_data_o    (act_register_row),
+      .write_enable_i (act_write_i.valid),
+      .write_address_i(act_write_i.index),
+      .write_data_i   ({act_write_i.buy, act_write_i.sell})
+  );
+
+  // Sample the read with its valid bit
+  logic                      read_valid_q;
+  logic [InstIndexWidth-1:0] read_index_q;
+  logic                      read_entry_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_index_q <= '0;
+      read_entry_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= ram_read_i.valid;
+      read_index_q <= ram_read_i.index;
+      read_entry_valid_q <= entry_valid_q[ram_read_i.index];
+    end
+  end
+
+  // Forward the youngest earlier update of the same instrument
+  words_t read_words;
+
+  always_comb begin
+    if (update_valid_q && update_index_q == read_index_q) begin
+      read_words = update_words;
+    end else if (pending_valid_q && pending_index_q == read_index_q) begin
+      read_words = pending_words_q;
+    end else if (written_valid_q && written_index_q == read_index_q) begin
+      read_words = written_words_q;
+    end else if (read_entry_valid_q) begin
+      read_words = ram_row;
+    end else begin
+      read_words = '0;
+    end
+  end
+
+  // Hold the message's words and thresholds
+  logic signed [ScoreWidth-1:0] buy_q;
+  logic signed [ScoreWidth-1:0] sell_q;
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      words_q <= read_words;
+    end else if (slot_i.valid && slot_i.first) begin
+      words_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buy_q  <= '0;
+      sell_q <= '0;
+    end else if (read_valid_q) begin
+      {buy_q, sell_q} <= act_row;
+    end else if (slot_i.valid && slot_i.first) begin
+      buy_q  <= '0;
+      sell_q <= '0;
+    end
+  end
+
+  // Register the slot at E4
+  slot_t slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_i;
+      slot_q.stale <= slot_stale;
+    end
+  end
+
+  always_comb begin
+    slot_o = slot_q;
+    slot_o.buy_threshold = buy_q;
+    slot_o.sell_threshold = sell_q;
+  end
+
+  assign words_o = words_q;
+
+  // Answer INST_ACT register reads two cycles after the query
+  logic act_query_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_query_q <= 1'b0;
+      act_data_o  <= '0;
+    end else begin
+      act_query_q <= act_query_i.valid;
+      act_data_o.valid <= act_query_q;
+      if (act_query_q) begin
+        {act_data_o.buy, act_data_o.sell} <= act_register_row;
+      end
+    end
+  end
+
+  // Read back the update rules
+  rbd_t readback_words;
+
+  always_comb begin
+    readback_words = '0;
+    for (int k = 0; k < WordsPerRead; k++) begin
+      logic  [ ImageAddrWidth-1:0] address;
+      logic  [ ImageAddrWidth-1:0] relative;
+      logic  [  TypeSlotWidth-1:0] type_slot;
+      logic  [TypeStrideWidth-1:0] offset;
+      logic  [TypeStrideWidth-1:0] word;
+      rule_t                       rule;
+
+      address = {readback_i.address[ImageAddrWidth-1:2], 2'(k)};
+      relative = address - ImageAddrWidth'(ImageTypeBase);
+      type_slot = relative[ImageAddrWidth-1:TypeStrideWidth];
+      offset = relative[TypeStrideWidth-1:0];
+      word = offset - TypeStrideWidth'(ImageTypeUpdateBase);
+      rule = '0;
+      if (readback_i.valid && 32'(type_slot) < Types && 32'(offset) >= ImageTypeUpdateBase &&
+          32'(word) < Words) begin
+        rule = rules[readback_i.copy][type_slot[TypeIndexWidth-1:0]][word[WordIndexWidth-1:0]];
+      end
+      readback_words[32*k+OpLsb+:OpWidth] = rule.op;
+      readback_words[32*k+DescLsb+:DescIndexWidth] = rule.desc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_o <= '0;
+    end else begin
+      readback_o <= readback_words;
+    end
+  end
+
+  // Collect the fields this unit leaves unread
+  logic unused_inputs;
+
+  assign unused_inputs = ^{field_i, commit_i, shadow_i, readback_i};
+
+  // Assertions
+  property p_read_belongs_to_slot;
+    @(posedge clk) disable iff (!rst_n)
+        read_valid_q |-> slot_i.valid && slot_i.hit && slot_i.instrument == read_index_q;
+  endproperty
+  a_read_belongs_to_slot :
+  assert property (p_read_belongs_to_slot)
+  else $error("state read without its slot");
+
+  property p_update_needs_key;
+    @(posedge clk) disable iff (!rst_n) update_request |-> slot_i.key_seen;
+  endproperty
+  a_update_needs_key :
+  assert property (p_update_needs_key)
+  else $error("update for a message without key");
+
+  property p_clear_beats_write;
+    @(posedge clk) disable iff (!rst_n)
+        write_enable && commit_clear && commit_i.index == pending_index_q |=>
+        !entry_valid_q[written_index_q];
+  endproperty
+  a_clear_beats_write :
+  assert property (p_clear_beats_write)
+  else $error("state write in the cycle of a clear left the instrument valid");
+
+  property p_stale_is_sticky;
+    @(posedge clk) disable iff (!rst_n)
+        slot_i.valid && !slot_i.first && slot_q.valid && slot_q.stale |-> slot_i.stale;
+  endproperty
+  a_stale_is_sticky :
+  assert property (p_stale_is_sticky)
+  else $error("stale flag cleared inside a message");
+
+  property p_hit_is_held;
+    @(posedge clk) disable iff (!rst_n)
+        slot_i.valid && !slot_i.first && slot_q.valid && slot_q.hit |->
+        slot_i.hit && slot_i.instrument == slot_q.instrument;
+  endproperty
+  a_hit_is_held :
+  assert property (p_hit_is_held)
+  else $error("instrument changed inside a message");
+
+  property p_act_answered;
+    @(posedge clk) disable iff (!rst_n) act_query_i.valid |-> ##2 act_data_o.valid;
+  endproperty
+  a_act_answered :
+  assert property (p_act_answered)
+  else $error("INST_ACT query not answered");
+
+  property p_act_answer_needs_query;
+    @(posedge clk) disable iff (!rst_n) act_data_o.valid |-> $past(
+        act_query_i.valid, 2
+    );
+  endproperty
+  a_act_answer_needs_query :
+  assert property (p_act_answer_needs_query)
+  else $error("INST_ACT answer without query");
+
+endmodule

@@ -215,11 +215,20 @@ Live tables
 -----------
 
 A commit (``commit_t``) goes to ``kw_instcam``, which holds the keys, and to ``kw_state``, which holds
-the per-instrument valid bits that make a cleared instrument read as zero. Every holder of a matched
-index (the message register in ``kw_instcam``, the ``slot_t`` registers up to ``kw_state``, the message
-register in ``kw_state`` and its pending writes) compares the commit's index with its own and sets
-``stale`` on a match. ``kw_state`` discards a stale write and never bypasses it. A stale flag cannot
-be cleared by a second commit, so two commits during one message still discard its update.
+the per-instrument valid bits that make a cleared instrument read as zero. A lookup at an edge sees neither that edge's commit nor that edge's
+``INST_ACT`` write. ``kw_instcam`` sets ``stale`` when a commit to the matched index arrives at the
+edge of the match or later, and ``kw_state`` adds the commit of the cycle in which the slot sits in
+its input register, so ``slot_t.stale`` at E4 covers every commit up to that edge. A message's update
+is decided at E4 of its last slot and is discarded when ``stale`` is set there. A stale flag cannot
+be cleared by a second commit, so two commits during one message still discard its update. After E4
+the update stands. A later commit without ``CLEAR_STATE`` leaves it, and a later commit with
+``CLEAR_STATE`` clears the instrument after it, cancelling the RAM write if it has not happened yet.
+
+``kw_state`` computes the new words in the cycle after E4, holds them as the pending write, writes the
+state RAM at the next edge and keeps the written row one more cycle. A read takes the youngest of
+these three rows that matches its index, so a key can be matched in the cycle right after the
+previous message's last slot. A read of the address being written returns the old row, and the
+bypass covers that case either way.
 
 Storage
 -------
@@ -239,3 +248,9 @@ Storage
    * - Everything else
      - 
      - flops, written as per-entry registers
+
+``kw_ram_1r1w`` has parameters ``DEPTH`` and ``WIDTH``, a read port (``read_enable_i``,
+``read_address_i``, and ``read_data_o`` one cycle later, held while the enable is low) and a write
+port (``write_enable_i``, ``write_address_i``, ``write_data_i``). With ``KW_RAM_MACRO`` defined it is
+built from fakeregfile_128x64 tiles. Synthesis reads the macro as a black box and leaves out
+``rtl/kw_fakeregfile_128x64_model.sv``, the simulation model of the tile.

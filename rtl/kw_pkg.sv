@@ -2,6 +2,9 @@
 
 package kw_pkg;
 
+  // Each unit uses some of these constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build configuration
   typedef struct packed {
     int unsigned trees;
@@ -228,5 +231,7 @@ package kw_pkg;
   localparam int unsigned IrqRetract = 2;
   localparam int unsigned IrqLogDrop = 3;
   localparam int unsigned IrqCount = 4;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

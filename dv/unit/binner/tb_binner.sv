@@ -1,0 +1,940 @@
+// Feature and binner unit testbench
+
+module tb_binner;
+  import kw_pkg::*;
+
+  // Class members read through handles and int loop indices look unused to the lint
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam kw_cfg_t CFG = KW_CFG;
+  `include "kw_types.svh"
+
+  localparam int Features = CFG.features;
+  localparam int Comparators = CFG.comparators;
+  localparam int FieldLanes = SlotFieldLanes;
+  localparam int FeatureLanes = SlotFeatureLanes;
+  localparam int HalfFieldLanes = CFG.field_lanes;
+  localparam int HalfFeatureLanes = CFG.feature_lanes;
+  localparam int Words = CFG.state_words;
+  localparam int MaxRun = CFG.thresholds;
+  localparam int Depth = 4;
+  localparam int ErrorLimit = 10;
+
+  // Pool layouts
+  localparam int LayoutRandom = 0;
+  localparam int LayoutEnds = 1;
+  localparam int LayoutFull = 2;
+  localparam int LayoutEqual = 3;
+
+  // Feature setups
+  localparam int SetupPlain = 0;
+  localparam int SetupRandom = 1;
+
+  // ------------------------------------------------------------------
+  // Slot transaction
+
+  /* verilator lint_off DECLFILENAME */
+  class slot_txn;
+    int id;
+    bit valid;
+    bit context_id;
+    bit no_model;
+    bit unknown_type;
+    bit lane_valid[FieldLanes];
+    int lane_desc[FieldLanes];
+    bit lane_feeds[FieldLanes];
+    bit lane_after_key[FieldLanes];
+    logic signed [FieldWidth-1:0] lane_value[FieldLanes];
+    logic [StateWidth-1:0] words[Words];
+
+    // Expected results
+    bit present[Features];
+    int lane_of[Features];
+    int value_of[Features];
+    int overflow;
+
+    function new();
+      id = 0;
+      valid = 0;
+      context_id = 0;
+      no_model = 0;
+      unknown_type = 0;
+      overflow = 0;
+      for (int k = 0; k < FieldLanes; k++) begin
+        lane_valid[k] = 0;
+        lane_desc[k] = 0;
+        lane_feeds[k] = 0;
+        lane_after_key[k] = 0;
+        lane_value[k] = '0;
+      end
+      for (int w = 0; w < Words; w++) words[w] = '0;
+      for (int f = 0; f < Features; f++) begin
+        present[f]  = 0;
+        lane_of[f]  = 0;
+        value_of[f] = 0;
+      end
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+  // ------------------------------------------------------------------
+  // Clock, reset and units
+
+  logic         clk;
+  logic         rst_n;
+
+  slot_t        slot_early;
+  lsel_bus_t    select;
+  field_bus_t   fields;
+  slot_t        slot_state;
+  words_t       words;
+  shw_t         shadow;
+  rbq_t         readback;
+  rbd_t         readback_feature;
+  rbd_t         readback_binner;
+  fmap_t        feature_map;
+  flane_bus_t   feature_lanes;
+  slot_t        slot_feature;
+  cnt_feature_t count_feature;
+  slot_t        slot_binner;
+  fbin_bus_t    feature_bins;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  kw_feature #(
+      .CFG          (CFG),
+      .slot_t       (slot_t),
+      .lsel_bus_t   (lsel_bus_t),
+      .field_bus_t  (field_bus_t),
+      .words_t      (words_t),
+      .fmap_t       (fmap_t),
+      .flane_bus_t  (flane_bus_t),
+      .shw_t        (shw_t),
+      .rbq_t        (rbq_t),
+      .rbd_t        (rbd_t),
+      .cnt_feature_t(cnt_feature_t)
+  ) u_feature (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_early_i(slot_early),
+      .select_i    (select),
+      .field_i     (fields),
+      .slot_i      (slot_state),
+      .words_i     (words),
+      .shadow_i    (shadow),
+      .readback_i  (readback),
+      .readback_o  (readback_feature),
+      .map_o       (feature_map),
+      .lane_o      (feature_lanes),
+      .slot_o      (slot_feature),
+      .count_o     (count_feature)
+  );
+
+  kw_binner #(
+      .CFG        (CFG),
+      .slot_t     (slot_t),
+      .fmap_t     (fmap_t),
+      .flane_bus_t(flane_bus_t),
+      .fbin_bus_t (fbin_bus_t),
+      .shw_t      (shw_t),
+      .rbq_t      (rbq_t),
+      .rbd_t      (rbd_t)
+  ) u_binner (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_map_i(slot_state),
+      .map_i     (feature_map),
+      .slot_i    (slot_feature),
+      .lane_i    (feature_lanes),
+      .shadow_i  (shadow),
+      .readback_i(readback),
+      .readback_o(readback_binner),
+      .slot_o    (slot_binner),
+      .bin_o     (feature_bins)
+  );
+
+  // ------------------------------------------------------------------
+  // Model configuration
+
+  bit feat_enable[2][Features];
+  bit feat_state[2][Features];
+  int feat_word[2][Features];
+  int feat_desc[2][Features];
+  int feat_shift[2][Features];
+  int feat_offset[2][Features];
+
+  bit pool_valid[2][Comparators];
+  int pool_feature[2][Comparators];
+  int pool_rank[2][Comparators];
+  int pool_threshold[2][Comparators];
+
+  // Runs as seen from the pool, rebuilt after every load
+  int run_first[2][Features];
+  int run_length[2][Features];
+
+  // Shadow writes waiting for the bus
+  int unsigned write_copy[$];
+  int unsigned write_address[$];
+  int unsigned write_data[$];
+
+  slot_txn pipe[Depth];
+  int next_id;
+  int errors;
+  int slots_checked;
+  int bins_checked;
+
+  // Coverage
+  int cover_equal;
+  int cover_below;
+  int cover_equal_thresholds;
+  int cover_empty_run;
+  int cover_full_run;
+  int cover_full_top;
+  int cover_full_bottom;
+  int cover_low_end;
+  int cover_high_end;
+  int cover_context[2];
+  int cover_lane[FeatureLanes];
+  int cover_overflow;
+  int cover_saturate_high;
+  int cover_saturate_low;
+  int cover_state;
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic int random_threshold();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return -32768;
+      1: return 32767;
+      2, 3: return random_range(-8, 8);
+      default: return random_range(-32768, 32767);
+    endcase
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= ErrorLimit) $fatal(1, "too many errors");
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Configuration generation
+
+  function automatic int unsigned feature_cfg_word(int copy, int f);
+    int unsigned word;
+    word = $urandom & 32'h38F0_FFF0;
+    word[31] = feat_enable[copy][f];
+    word[30] = feat_state[copy][f];
+    word[26:24] = 3'(feat_word[copy][f]);
+    word[19:16] = 4'(feat_desc[copy][f]);
+    word[3:0] = 4'(feat_shift[copy][f]);
+    return word;
+  endfunction
+
+  function automatic int unsigned pool_word(int copy, int c);
+    int unsigned word;
+    word = $urandom & 32'h60E0_0000;
+    word[31] = pool_valid[copy][c];
+    word[28:24] = 5'(pool_feature[copy][c]);
+    word[20:16] = 5'(pool_rank[copy][c]);
+    word[15:0] = 16'(pool_threshold[copy][c]);
+    return word;
+  endfunction
+
+  function automatic void build_features(int copy, int setup);
+    for (int f = 0; f < Features; f++) begin
+      feat_enable[copy][f] = ($urandom_range(0, 9) != 0);
+      feat_desc[copy][f]   = ($urandom_range(0, 3) == 0) ? random_range(0, 15) : random_range(0, 7);
+      feat_word[copy][f]   = random_range(0, Words - 1);
+      if (setup == SetupPlain) begin
+        feat_state[copy][f]  = 0;
+        feat_shift[copy][f]  = 0;
+        feat_offset[copy][f] = 0;
+      end else begin
+        feat_state[copy][f] = ($urandom_range(0, 2) == 0);
+        feat_shift[copy][f] = ($urandom_range(0, 1) == 0) ? 0 : random_range(0, 15);
+        feat_offset[copy][f] = ($urandom_range(0, 1) == 0) ? random_range(-1000, 1000) :
+            int'($urandom);
+      end
+    end
+  endfunction
+
+  function automatic void build_pool(int copy, int layout);
+    int order[Features];
+    int lengths[Features];
+    int gaps[Features+1];
+    int used;
+    int spare;
+    int position;
+    int values[$];
+
+    // Start from junk in every invalid entry
+    for (int c = 0; c < Comparators; c++) begin
+      pool_valid[copy][c] = 0;
+      pool_feature[copy][c] = random_range(0, Features - 1);
+      pool_rank[copy][c] = random_range(0, 31);
+      pool_threshold[copy][c] = random_threshold();
+    end
+
+    // Choose run lengths
+    for (int f = 0; f < Features; f++) begin
+      order[f] = f;
+      case (layout)
+        LayoutFull:  lengths[f] = MaxRun;
+        LayoutEqual: lengths[f] = random_range(0, MaxRun);
+        default begin
+          case ($urandom_range(
+              0, 9
+          ))
+            0, 1: lengths[f] = 0;
+            2: lengths[f] = 1;
+            3, 4: lengths[f] = MaxRun;
+            default: lengths[f] = random_range(2, MaxRun);
+          endcase
+        end
+      endcase
+    end
+    order.shuffle();
+
+    // Spread the spare entries over the gaps
+    used = 0;
+    for (int f = 0; f < Features; f++) used += lengths[f];
+    if (used > Comparators) $fatal(1, "pool layout does not fit");
+    spare = Comparators - used;
+    for (int g = 0; g <= Features; g++) gaps[g] = 0;
+    while (spare > 0) begin
+      int g;
+      g = random_range(0, Features);
+      gaps[g]++;
+      spare--;
+    end
+    if (layout == LayoutEnds || layout == LayoutFull) begin
+      gaps[Features-1] += gaps[0] + gaps[Features];
+      gaps[0] = 0;
+      gaps[Features] = 0;
+    end
+
+    // Place runs with ascending thresholds
+    position = 0;
+    for (int i = 0; i < Features; i++) begin
+      int f;
+      f = order[i];
+      position += gaps[i];
+      run_first[copy][f]  = position;
+      run_length[copy][f] = lengths[f];
+      values.delete();
+      for (int r = 0; r < lengths[f]; r++) begin
+        if (layout == LayoutEqual) begin
+          values.push_back((r == 0 || $urandom_range(0, 3) != 0) ? random_range(-3, 3
+                           ) * 100 : values[r-1]);
+        end else if ($urandom_range(0, 4) == 0 && r > 0) begin
+          values.push_back(values[r-1]);
+        end else begin
+          values.push_back(random_threshold());
+        end
+      end
+      values.sort();
+      for (int r = 0; r < lengths[f]; r++) begin
+        pool_valid[copy][position+r] = 1;
+        pool_feature[copy][position+r] = f;
+        pool_rank[copy][position+r] = r;
+        pool_threshold[copy][position+r] = values[r];
+      end
+      position += lengths[f];
+    end
+  endfunction
+
+  // Queue the whole image of one copy
+  function automatic void queue_copy(int copy);
+    for (int f = 0; f < Features; f++) begin
+      write_copy.push_back(copy);
+      write_address.push_back(ImageFeatureBase + 2 * f);
+      write_data.push_back(feature_cfg_word(copy, f));
+      write_copy.push_back(copy);
+      write_address.push_back(ImageFeatureBase + 2 * f + 1);
+      write_data.push_back(feat_offset[copy][f]);
+    end
+    for (int c = 0; c < Comparators; c++) begin
+      write_copy.push_back(copy);
+      write_address.push_back(ImagePoolBase + c);
+      write_data.push_back(pool_word(copy, c));
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Reference model
+
+  // Count the thresholds of a feature at or below a value, straight from the pool
+  function automatic int expected_bin(int copy, int f, int value);
+    int count;
+    count = 0;
+    for (int c = 0; c < Comparators; c++) begin
+      if (pool_valid[copy][c] && pool_feature[copy][c] == f && pool_threshold[copy][c] <= value) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // sat16(((x - s) - OFFSET) >>> SHIFT) in wide signed arithmetic
+  function automatic int expected_value(int copy, int f, logic signed [FieldWidth-1:0] x,
+                                        logic [StateWidth-1:0] word);
+    logic signed [127:0] wide;
+    wide = 128'(x);
+    if (feat_state[copy][f]) wide = wide - 128'($signed(word));
+    wide = wide - 128'(feat_offset[copy][f]);
+    wide = wide >>> feat_shift[copy][f];
+    if (wide > 32767) return 32767;
+    if (wide < -32768) return -32768;
+    return int'(wide);
+  endfunction
+
+  function automatic bit lane_feeds_feature(slot_txn t, int lane, int f);
+    int copy;
+    copy = int'(t.context_id);
+    return feat_enable[copy][f] && t.lane_valid[lane] && t.lane_feeds[lane] &&
+        t.lane_desc[lane] == feat_desc[copy][f] && (!feat_state[copy][f] || t.lane_after_key[lane]);
+  endfunction
+
+  function automatic void predict(slot_txn t);
+    int copy;
+    int granted;
+    copy = int'(t.context_id);
+    t.overflow = 0;
+    if (!t.valid || t.no_model) return;
+    for (int h = 0; h < 2; h++) begin
+      granted = 0;
+      for (int f = 0; f < Features; f++) begin
+        for (int k = 0; k < HalfFieldLanes; k++) begin
+          int lane;
+          lane = h * HalfFieldLanes + k;
+          if (lane_feeds_feature(t, lane, f)) begin
+            if (granted < HalfFeatureLanes) begin
+              t.present[f] = 1;
+              t.lane_of[f] = h * HalfFeatureLanes + granted;
+              t.value_of[f] =
+                  expected_value(copy, f, t.lane_value[lane], t.words[feat_word[copy][f]]);
+            end else if (!t.unknown_type) begin
+              t.overflow++;
+            end
+            granted++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stimulus
+
+  function automatic logic signed [FieldWidth-1:0] field_for(slot_txn t, int lane);
+    int copy;
+    int target;
+    int value;
+    int thresholds[$];
+    logic signed [127:0] wide;
+
+    copy   = int'(t.context_id);
+    target = -1;
+    for (int f = Features - 1; f >= 0; f--) begin
+      if (lane_feeds_feature(t, lane, f)) target = f;
+    end
+
+    // Saturating and untargeted fields
+    if (target < 0 || $urandom_range(0, 6) == 0) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return FieldWidth'($signed({$urandom, $urandom}));
+        1: return FieldWidth'({$urandom, $urandom});
+        2: return FieldWidth'(random_range(-40000, 40000));
+        default: return FieldWidth'(random_range(-100, 100));
+      endcase
+    end
+
+    // Aim the first feature of the lane at one of its thresholds
+    for (int r = 0; r < run_length[copy][target]; r++) begin
+      thresholds.push_back(pool_threshold[copy][run_first[copy][target]+r]);
+    end
+    if (thresholds.size() > 0 && $urandom_range(0, 4) != 0) begin
+      value = thresholds[$urandom_range(0, thresholds.size()-1)] + random_range(-1, 1);
+    end else if ($urandom_range(0, 3) == 0) begin
+      value = ($urandom_range(0, 1) == 0) ? -32768 : 32767;
+    end else begin
+      value = random_range(-32768, 32767);
+    end
+    if (value > 32767) value = 32767;
+    if (value < -32768) value = -32768;
+
+    // Undo shift, offset and state word
+    wide = 128'(value) <<< feat_shift[copy][target];
+    wide = wide + 128'($urandom_range(0, (1 << feat_shift[copy][target]) - 1));
+    wide = wide + 128'(feat_offset[copy][target]);
+    if (feat_state[copy][target]) wide = wide + 128'($signed(t.words[feat_word[copy][target]]));
+    return FieldWidth'(wide);
+  endfunction
+
+  function automatic slot_txn make_slot(int context_mask);
+    slot_txn t;
+    int descs[16];
+    t = new();
+    t.id = next_id++;
+    t.valid = ($urandom_range(0, 15) != 0);
+    case (context_mask)
+      1: t.context_id = 0;
+      2: t.context_id = 1;
+      default: t.context_id = 1'($urandom_range(0, 1));
+    endcase
+    t.no_model = t.valid && ($urandom_range(0, 31) == 0);
+    t.unknown_type = t.valid && !t.no_model && ($urandom_range(0, 31) == 0);
+    for (int w = 0; w < Words; w++) begin
+      t.words[w] = ($urandom_range(0, 2) == 0) ?
+          64'($signed(random_range(-50000, 50000))) : {$urandom, $urandom};
+    end
+
+    // Distinct descriptors over the slot, garbage in empty lanes
+    for (int d = 0; d < 16; d++) descs[d] = d;
+    descs.shuffle();
+    for (int k = 0; k < FieldLanes; k++) begin
+      t.lane_desc[k] = descs[k];
+      t.lane_valid[k] = t.valid && !t.unknown_type && ($urandom_range(0, 4) != 0);
+      t.lane_feeds[k] = ($urandom_range(0, 7) != 0);
+      t.lane_after_key[k] = ($urandom_range(0, 3) != 0);
+    end
+    for (int k = 0; k < FieldLanes; k++) begin
+      t.lane_value[k] = field_for(t, k);
+    end
+    predict(t);
+    return t;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Drive and check
+
+  task automatic drive(slot_txn early, slot_txn field_txn, slot_txn state_txn);
+    slot_early = '0;
+    select = '0;
+    fields = '0;
+    slot_state = '0;
+    words = '0;
+
+    if (early != null) begin
+      slot_early.valid = early.valid;
+      slot_early.context_id = early.context_id;
+      slot_early.no_model = early.no_model;
+      slot_early.unknown_type = early.unknown_type;
+      slot_early.message_sequence = SequenceWidth'(early.id);
+      for (int k = 0; k < FieldLanes; k++) begin
+        select[k].valid = early.lane_valid[k];
+        select[k].desc = DescIndexWidth'(early.lane_desc[k]);
+        select[k].feeds = early.lane_feeds[k];
+        select[k].after_key = early.lane_after_key[k];
+      end
+    end
+
+    if (field_txn != null) begin
+      for (int k = 0; k < FieldLanes; k++) begin
+        fields[k].select.valid = field_txn.lane_valid[k];
+        fields[k].select.desc = DescIndexWidth'(field_txn.lane_desc[k]);
+        fields[k].select.feeds = field_txn.lane_feeds[k];
+        fields[k].select.after_key = field_txn.lane_after_key[k];
+        fields[k].value = field_txn.lane_value[k];
+      end
+    end
+
+    if (state_txn != null) begin
+      slot_state.valid = state_txn.valid;
+      slot_state.context_id = state_txn.context_id;
+      slot_state.no_model = state_txn.no_model;
+      slot_state.unknown_type = state_txn.unknown_type;
+      slot_state.message_sequence = SequenceWidth'(state_txn.id);
+      slot_state.hit = 1'b1;
+      for (int w = 0; w < Words; w++) words[w] = state_txn.words[w];
+    end
+
+    if (write_copy.size() > 0) begin
+      shadow.valid = 1'b1;
+      shadow.copy = 1'(write_copy.pop_front());
+      shadow.address = ImageAddrWidth'(write_address.pop_front());
+      shadow.data = write_data.pop_front();
+    end else begin
+      shadow = '0;
+    end
+  endtask
+
+  task automatic check_count(slot_txn t);
+    int expected;
+    expected = (t == null) ? 0 : t.overflow;
+    if (int'(count_feature.feature_overflow) != expected) begin
+      fail($sformatf("overflow count %0d, expected %0d", count_feature.feature_overflow, expected));
+    end
+    if (expected > 0) cover_overflow++;
+  endtask
+
+  task automatic check_map(slot_txn t);
+    for (int f = 0; f < Features; f++) begin
+      bit present;
+      present = (t != null) && t.present[f];
+      if (feature_map[f].present != present) begin
+        fail($sformatf(
+             "slot %0d feature %0d map present %0b, expected %0b",
+             (t == null) ? -1 : t.id,
+             f,
+             feature_map[f].present,
+             present
+             ));
+      end else if (present && int'(feature_map[f].lane) != t.lane_of[f]) begin
+        fail($sformatf(
+             "slot %0d feature %0d in lane %0d, expected %0d",
+             t.id,
+             f,
+             feature_map[f].lane,
+             t.lane_of[f]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_lanes(slot_txn t);
+    bit valid  [FeatureLanes];
+    int feature[FeatureLanes];
+
+    for (int l = 0; l < FeatureLanes; l++) begin
+      valid[l]   = 0;
+      feature[l] = 0;
+    end
+    if (t != null) begin
+      for (int f = 0; f < Features; f++) begin
+        if (t.present[f]) begin
+          valid[t.lane_of[f]]   = 1;
+          feature[t.lane_of[f]] = f;
+        end
+      end
+    end
+
+    if (slot_feature.valid != ((t != null) && t.valid)) begin
+      fail($sformatf("feature slot valid %0b", slot_feature.valid));
+    end else if (t != null && t.valid && int'(slot_feature.message_sequence) != t.id) begin
+      fail($sformatf("feature slot %0d, expected %0d", slot_feature.message_sequence, t.id));
+    end
+
+    for (int l = 0; l < FeatureLanes; l++) begin
+      if (feature_lanes[l].valid != valid[l]) begin
+        fail($sformatf("lane %0d valid %0b, expected %0b", l, feature_lanes[l].valid, valid[l]));
+      end else if (valid[l]) begin
+        int f;
+        logic signed [FeatureWidth-1:0] value;
+        f = feature[l];
+        value = feature_lanes[l].value;
+        if (int'(feature_lanes[l].feature) != f) begin
+          fail($sformatf("lane %0d feature %0d, expected %0d", l, feature_lanes[l].feature, f));
+        end else if (value != FeatureWidth'(t.value_of[f])) begin
+          fail($sformatf(
+               "slot %0d feature %0d value %0d, expected %0d", t.id, f, value, t.value_of[f]));
+        end
+        if (t.value_of[f] == 32767) cover_saturate_high++;
+        if (t.value_of[f] == -32768) cover_saturate_low++;
+        if (feat_state[t.context_id][f]) cover_state++;
+      end
+    end
+  endtask
+
+  task automatic check_bins(slot_txn t);
+    if (slot_binner.valid != ((t != null) && t.valid)) begin
+      fail($sformatf("binner slot valid %0b", slot_binner.valid));
+    end else if (t != null && t.valid && int'(slot_binner.message_sequence) != t.id) begin
+      fail($sformatf("binner slot %0d, expected %0d", slot_binner.message_sequence, t.id));
+    end
+
+    for (int f = 0; f < Features; f++) begin
+      bit present;
+      present = (t != null) && t.present[f];
+      if (feature_bins[f].present != present) begin
+        fail($sformatf(
+             "feature %0d bin present %0b, expected %0b", f, feature_bins[f].present, present));
+      end else if (!present && feature_bins[f].bin != '0) begin
+        fail($sformatf("missing feature %0d has bin %0d", f, feature_bins[f].bin));
+      end else if (present) begin
+        int copy;
+        int value;
+        int expected;
+        int first;
+        int length;
+        copy = int'(t.context_id);
+        value = t.value_of[f];
+        expected = expected_bin(copy, f, value);
+        bins_checked++;
+        if (int'(feature_bins[f].bin) != expected) begin
+          fail($sformatf(
+               "slot %0d context %0d feature %0d value %0d bin %0d, expected %0d",
+               t.id,
+               copy,
+               f,
+               value,
+               feature_bins[f].bin,
+               expected
+               ));
+        end
+
+        // Coverage of the cases that matter at a run boundary
+        first  = run_first[copy][f];
+        length = run_length[copy][f];
+        cover_context[copy]++;
+        cover_lane[t.lane_of[f]]++;
+        if (length == 0) cover_empty_run++;
+        if (length == MaxRun) begin
+          cover_full_run++;
+          if (expected == MaxRun) cover_full_top++;
+          if (expected == 0) cover_full_bottom++;
+        end
+        if (length > 0 && first == 0) cover_low_end++;
+        if (length > 0 && first + length == Comparators) cover_high_end++;
+        for (int r = 0; r < length; r++) begin
+          if (pool_threshold[copy][first+r] == value) begin
+            cover_equal++;
+            if (r > 0 && pool_threshold[copy][first+r-1] == value) cover_equal_thresholds++;
+          end
+          if (pool_threshold[copy][first+r] == value + 1) cover_below++;
+        end
+      end
+    end
+  endtask
+
+  // One clock: check what the last edge registered, then drive the next slot
+  task automatic step(slot_txn next);
+    @(negedge clk);
+    if (rst_n) begin
+      check_count(pipe[0]);
+      check_map(pipe[1]);
+      check_lanes(pipe[2]);
+      check_bins(pipe[3]);
+      if (pipe[3] != null) slots_checked++;
+    end
+    for (int s = Depth - 1; s > 0; s--) pipe[s] = pipe[s-1];
+    pipe[0] = next;
+    drive(pipe[0], pipe[1], pipe[2]);
+  endtask
+
+  task automatic drain();
+    for (int s = 0; s < Depth + 1; s++) step(null);
+  endtask
+
+  task automatic flush_writes();
+    while (write_copy.size() > 0) step(null);
+    drain();
+  endtask
+
+  task automatic run_slots(int count, int context_mask);
+    for (int i = 0; i < count; i++) begin
+      // Idle gaps now and then
+      if ($urandom_range(0, 9) == 0) step(null);
+      else step(make_slot(context_mask));
+    end
+    drain();
+  endtask
+
+  // Read back both copies and check every owned word and a few foreign ones
+  task automatic check_readback();
+    int unsigned addresses[$];
+    int unsigned expected_feature;
+    int unsigned expected_binner;
+    int checked;
+
+    for (int a = ImageFeatureBase; a < ImageFeatureBase + 2 * Features; a += 4)
+      addresses.push_back(a);
+    for (int a = ImagePoolBase; a < ImagePoolBase + Comparators; a += 4) addresses.push_back(a);
+    addresses.push_back(ImageBiasAddr);
+    addresses.push_back(0);
+    addresses.push_back(ImageNodeBase);
+    addresses.push_back(ImageLeafBase);
+    addresses.push_back(ImageWords - 4);
+
+    checked = 0;
+    for (int copy = 0; copy < 2; copy++) begin
+      foreach (addresses[i]) begin
+        @(negedge clk);
+        readback.valid = 1'b1;
+        readback.copy = 1'(copy);
+        readback.address = ImageAddrWidth'(addresses[i]);
+        @(negedge clk);
+        readback = '0;
+        for (int k = 0; k < 4; k++) begin
+          int unsigned address;
+          address = addresses[i] + k;
+          expected_feature = 0;
+          expected_binner = 0;
+          if (address >= ImageFeatureBase && address < ImageFeatureBase + 2 * Features) begin
+            int f;
+            f = (address - ImageFeatureBase) / 2;
+            expected_feature = address[0] ? feat_offset[copy][f] :
+                feature_cfg_word(copy, f) & 32'hC70F_000F;
+          end
+          if (address >= ImagePoolBase && address < ImagePoolBase + Comparators) begin
+            expected_binner = pool_word(copy, address - ImagePoolBase) & 32'h9F1F_FFFF;
+          end
+          if (readback_feature[32*k+:32] != expected_feature) begin
+            fail($sformatf(
+                 "feature readback copy %0d word %h: %h, expected %h",
+                 copy,
+                 address,
+                 readback_feature[32*k+:32],
+                 expected_feature
+                 ));
+          end
+          if (readback_binner[32*k+:32] != expected_binner) begin
+            fail($sformatf(
+                 "binner readback copy %0d word %h: %h, expected %h",
+                 copy,
+                 address,
+                 readback_binner[32*k+:32],
+                 expected_binner
+                 ));
+          end
+          checked++;
+        end
+      end
+    end
+    $display("readback: %0d words checked", checked);
+  endtask
+
+  task automatic load(int copy, int setup, int layout);
+    build_features(copy, setup);
+    build_pool(copy, layout);
+    queue_copy(copy);
+  endtask
+
+  task automatic report(string name);
+    $display("%s: %0d slots, %0d feature_bins checked, %0d errors", name, slots_checked,
+             bins_checked, errors);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Reset in mid-traffic
+
+  task automatic reset_in_traffic();
+    slot_txn t;
+    for (int i = 0; i < 20; i++) step(make_slot(0));
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int s = 0; s < Depth; s++) pipe[s] = null;
+    drive(null, null, null);
+    #1;
+    if (slot_feature.valid || slot_binner.valid || count_feature.feature_overflow != '0 ||
+        readback_feature != '0 || readback_binner != '0) begin
+      fail("outputs not cleared by reset");
+    end
+    for (int f = 0; f < Features; f++) begin
+      if (feature_map[f].present || feature_bins[f].present) fail("feature present during reset");
+    end
+    for (int l = 0; l < FeatureLanes; l++) begin
+      if (feature_lanes[l].valid) fail("lane valid during reset");
+    end
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Drive a slot in the first cycle after reset
+    t = make_slot(0);
+    pipe[0] = t;
+    drive(pipe[0], null, null);
+    run_slots(200, 0);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test sequence
+
+  initial begin
+    next_id = 0;
+    errors = 0;
+    slots_checked = 0;
+    bins_checked = 0;
+    for (int s = 0; s < Depth; s++) pipe[s] = null;
+    rst_n = 1'b0;
+    drive(null, null, null);
+    readback = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("phase 1: plain features, random pools");
+    load(0, SetupPlain, LayoutRandom);
+    load(1, SetupPlain, LayoutRandom);
+    flush_writes();
+    check_readback();
+    run_slots(3000, 0);
+    report("phase 1");
+
+    $display("phase 2: pools at both ends of the comparators");
+    load(0, SetupPlain, LayoutEnds);
+    load(1, SetupPlain, LayoutEnds);
+    flush_writes();
+    check_readback();
+    run_slots(3000, 0);
+    report("phase 2");
+
+    $display("phase 3: full runs, random features");
+    load(0, SetupRandom, LayoutFull);
+    load(1, SetupPlain, LayoutFull);
+    flush_writes();
+    check_readback();
+    run_slots(3000, 0);
+    report("phase 3");
+
+    $display("phase 4: equal thresholds");
+    load(0, SetupPlain, LayoutEqual);
+    load(1, SetupRandom, LayoutEqual);
+    flush_writes();
+    check_readback();
+    run_slots(3000, 0);
+    report("phase 4");
+
+    $display("phase 5: copy 1 rewritten under traffic on copy 0");
+    load(1, SetupRandom, LayoutRandom);
+    run_slots(2500, 1);
+    flush_writes();
+    check_readback();
+    run_slots(2000, 0);
+    report("phase 5");
+
+    $display("phase 6: random features and pools");
+    for (int round = 0; round < 4; round++) begin
+      load(0, SetupRandom, (round % 2 == 0) ? LayoutRandom : LayoutEnds);
+      load(1, SetupRandom, LayoutRandom);
+      flush_writes();
+      run_slots(2000, 0);
+    end
+    check_readback();
+    report("phase 6");
+
+    $display("phase 7: reset in mid-traffic");
+    reset_in_traffic();
+    check_readback();
+    report("phase 7");
+
+    // Every case of interest must have been seen
+    $display("coverage: equal %0d, one below %0d, equal thresholds %0d, empty run %0d",
+             cover_equal, cover_below, cover_equal_thresholds, cover_empty_run);
+    $display("coverage: full run %0d (bin 31: %0d, bin 0: %0d), low end %0d, high end %0d",
+             cover_full_run, cover_full_top, cover_full_bottom, cover_low_end, cover_high_end);
+    $display("coverage: contexts %0d %0d, overflow %0d, saturation %0d %0d, state %0d",
+             cover_context[0], cover_context[1], cover_overflow, cover_saturate_high,
+             cover_saturate_low, cover_state);
+    if (cover_equal == 0 || cover_below == 0 || cover_equal_thresholds == 0 ||
+        cover_empty_run == 0 || cover_full_run == 0 || cover_full_top == 0 ||
+        cover_full_bottom == 0 || cover_low_end == 0 || cover_high_end == 0 ||
+        cover_context[0] == 0 || cover_context[1] == 0 || cover_overflow == 0 ||
+        cover_saturate_high == 0 || cover_saturate_low == 0 || cover_state == 0) begin
+      $fatal(1, "coverage incomplete");
+    end
+    for (int l = 0; l < FeatureLanes; l++) begin
+      if (cover_lane[l] == 0) $fatal(1, "feature lane %0d never carried a bin", l);
+    end
+    if (errors > 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

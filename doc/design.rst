@@ -201,7 +201,8 @@ slot it is working on. The shadow write bus (``shw_t``) carries an image word ad
 the data. The readback bus (``rbq_t``) asks for four aligned words of one copy, and every contexted
 unit answers on its own ``rbd_t`` one cycle later with its words, or zero for addresses it does not
 own. Word address + j of the request is returned in bits 32j+31:32j of
-``rbd_t``. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
+``rbd_t``, and address bits 1 and 0 of ``rbq_t`` are ignored. ``frame_t.tag`` is valid on every beat
+with ``start`` or ``finish`` set. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
 
 ``kw_msgsplit`` samples ``ctxs_t`` when it accepts a message and reports every acceptance to
 ``kw_ctx`` (``acc_t``). ``acc_t.next_sequence`` is valid in every cycle and holds the sequence number

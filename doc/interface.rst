@@ -750,7 +750,9 @@ Log stream
 
 Every record transferred on ``m_dec``, retracts included, is written at the same edge into a
 16-entry FIFO that drains to ``m_log``. If the FIFO is full at that edge, the copy is dropped,
-``LOG_DROPS`` counts one and the ``LOG_DROP`` interrupt is raised. The log keeps record order.
+``LOG_DROPS`` counts one and the ``LOG_DROP`` interrupt is raised. The FIFO is full when it holds
+16 records before that edge, and a record leaving on ``m_log`` at the same edge does not make room.
+The log keeps record order.
 
 Interrupt
 ---------

@@ -84,6 +84,10 @@ prints its progress and ends with one line, ``TEST PASSED name`` or ``TEST FAILE
      - cycle watchdog (4,000,000 by default)
    * - ``+TRACE=n``
      - print the first n model decisions
+   * - ``+NO_RTL_ASSERT``
+     - switch off the assertions of the design, to look past a known failure
+   * - ``+DUMP_IMAGE``
+     - write every loaded image to ``NAME.hex`` in the run folder
 
 Tests
 -----
@@ -234,6 +238,4 @@ These points are not fixed by the specification, and the model takes the reading
   alignment, so a key or trigger without a lane never occurs. The model reports one as a stimulus
   error.
 * Unlisted bits of the global registers read as 0.
-* A log copy may be dropped only when the FIFO holds 16 entries at the record's edge. With a pop in
-  the same edge, either result is accepted.
 * The acceptance of a message, which decides its context, happens at the beat of its 16th byte.

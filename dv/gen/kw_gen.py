@@ -1,0 +1,943 @@
+#!/usr/bin/env python3
+"""Kawau-GBDT stimulus generator.
+
+Usage: kw_gen.py --test NAME --seed N --out DIR [--size N] [+PLUSARGS]
+
+Plusargs of the test list may be passed along; +SIZE=n sets the size of rate (beats) and
+latency_soak (messages), and the others are ignored.
+
+Writes DIR/feed.txt and DIR/frames.txt. Both are line oriented, fields are separated by blanks,
+numbers are decimal unless written with 0x, and lines starting with # are comments.
+
+feed.txt
+  framing HDR_LEN LEN_OFFSET LEN_WIDE LEN_BIG_ENDIAN LEN_ADJUST TYPE_OFFSET
+  filter K ENABLE PORT_ENABLE GROUP_ENABLE PORT GROUP
+  type T CODE KEY TRIGGER
+  desc T D OFFSET LENGTH BIG_ENDIAN SIGNED
+  inst INDEX KEY
+  option NAME VALUE
+
+  Types and descriptors not listed are disabled. An option shapes the ensemble that the testbench
+  draws (for example which descriptors features may use, or whether features use state words).
+
+frames.txt
+  frame GAP FCS TIMESTAMP HEXBYTES
+  framing HDR_LEN LEN_OFFSET LEN_WIDE LEN_BIG_ENDIAN LEN_ADJUST TYPE_OFFSET
+  cam BEAT INDEX KEY VALID CLEAR
+  act BEAT INDEX BUY SELL
+
+  GAP is the number of idle cycles before the frame's first beat. A framing line is applied while
+  the line is idle, before the next frame. A cam or act line belongs to the next frame line and is
+  issued on AXI4-Lite when that frame's beat BEAT (counted from 0) is transferred.
+"""
+
+import argparse
+import os
+import random
+import sys
+
+from scapy.all import IP, UDP, Dot1Q, Ether, IPOption, Raw
+
+BEAT = 16
+MIN_MSG = 16
+MAX_MSGS = 8
+DESCS = 16
+TYPES = 16
+
+
+class Framing:
+    def __init__(self, hdr_len=0, len_offset=0, len_wide=1, len_be=1, len_adjust=0, type_offset=2):
+        self.hdr_len = hdr_len
+        self.len_offset = len_offset
+        self.len_wide = len_wide
+        self.len_be = len_be
+        self.len_adjust = len_adjust
+        self.type_offset = type_offset
+
+    def line(self):
+        return "%d %d %d %d %d %d" % (self.hdr_len, self.len_offset, self.len_wide, self.len_be,
+                                      self.len_adjust, self.type_offset)
+
+    def header_bytes(self):
+        used = {self.type_offset, self.len_offset}
+        if self.len_wide:
+            used.add(self.len_offset + 1)
+        return used
+
+
+class Desc:
+    def __init__(self, offset, length, big_endian=0, signed=0):
+        self.offset = offset
+        self.length = length
+        self.big_endian = big_endian
+        self.signed = signed
+
+    @property
+    def end(self):
+        return self.offset + self.length - 1
+
+
+class Layout:
+    def __init__(self, code, key, trigger, descs):
+        self.code = code
+        self.key = key
+        self.trigger = trigger
+        self.descs = descs  # index -> Desc
+
+    @property
+    def key_end(self):
+        return self.descs[self.key].end
+
+    @property
+    def trigger_end(self):
+        return self.descs[self.trigger].end
+
+
+class Feed:
+    def __init__(self):
+        self.framing = Framing()
+        self.filters = []
+        self.types = {}
+        self.insts = {}
+        self.initial_insts = None
+        self.options = {}
+
+    def write(self, path):
+        with open(path, "w") as out:
+            out.write("# Kawau-GBDT feed definition\n")
+            out.write("framing %s\n" % self.framing.line())
+            for k, (en, pen, gen, port, group) in enumerate(self.filters):
+                out.write("filter %d %d %d %d %d 0x%08x\n" % (k, en, pen, gen, port, group))
+            for t in sorted(self.types):
+                lay = self.types[t]
+                out.write("type %d 0x%02x %d %d\n" % (t, lay.code, lay.key, lay.trigger))
+                for d in sorted(lay.descs):
+                    ds = lay.descs[d]
+                    out.write("desc %d %d %d %d %d %d\n" % (t, d, ds.offset, ds.length, ds.big_endian,
+                                                           ds.signed))
+            insts = self.initial_insts if self.initial_insts is not None else self.insts
+            for i in sorted(insts):
+                out.write("inst %d 0x%016x\n" % (i, insts[i]))
+            for name in sorted(self.options):
+                out.write("option %s %s\n" % (name, self.options[name]))
+
+
+class Stimulus:
+    def __init__(self, rng, feed):
+        self.rng = rng
+        self.feed = feed
+        self.lines = []
+        self.timestamp = rng.randrange(1 << 40)
+        self.frames = 0
+        self.messages = 0
+
+    # Frame building
+    def frame(self, data, gap=0, fcs=0, actions=()):
+        for act in actions:
+            self.lines.append(act)
+        self.timestamp += self.rng.randrange(1, 5000)
+        self.lines.append("frame %d %d 0x%016x %s" % (gap, fcs, self.timestamp, bytes(data).hex()))
+        self.frames += 1
+
+    def framing(self, framing):
+        self.feed_framing = framing
+        self.lines.append("framing %s" % framing.line())
+
+    def write(self, path):
+        with open(path, "w") as out:
+            out.write("# Kawau-GBDT frames\n")
+            for line in self.lines:
+                out.write(line + "\n")
+
+
+# Filter setup
+ACCEPT_PORT = 30001
+ACCEPT_GROUP = 0xEF010101
+GROUP_PORT = 30002
+GROUP_ONLY = 0xEF010202
+
+
+def default_filters():
+    filters = [(0, 0, 0, 0, 0)] * 16
+    filters[0] = (1, 1, 0, ACCEPT_PORT, 0)
+    filters[3] = (1, 1, 1, GROUP_PORT, ACCEPT_GROUP)
+    filters[9] = (1, 0, 1, 0, GROUP_ONLY)
+    filters[12] = (0, 1, 0, 40000, 0)
+    return filters
+
+
+def accepted_destination(rng):
+    pick = rng.randrange(3)
+    if pick == 0:
+        return ACCEPT_PORT, rng.choice([0x0A000001, ACCEPT_GROUP, 0xEF7F0001])
+    if pick == 1:
+        return GROUP_PORT, ACCEPT_GROUP
+    return rng.choice([1234, 40000, ACCEPT_PORT]), GROUP_ONLY
+
+
+def rejected_destination(rng):
+    return rng.choice([(40000, 0x0A000002), (GROUP_PORT, 0xEF010103), (30003, ACCEPT_GROUP - 1)])
+
+
+def ip_text(value):
+    return "%d.%d.%d.%d" % ((value >> 24) & 255, (value >> 16) & 255, (value >> 8) & 255, value & 255)
+
+
+def build_frame(rng, payload, dport=ACCEPT_PORT, dst=ACCEPT_GROUP, vlan=None, options=0,
+                bad_checksum=False, fragment=None, udp_len=None, pad=0, truncate=None,
+                ethertype=None, double_tag=False, protocol=None, version=None):
+    """Return the frame bytes of one UDP datagram."""
+    ether = Ether(dst="01:00:5e:01:01:01", src="02:00:00:00:00:01")
+    layers = ether
+    if double_tag:
+        layers = layers / Dot1Q(vlan=7) / Dot1Q(vlan=8)
+    elif vlan is not None:
+        layers = layers / Dot1Q(vlan=vlan, prio=rng.randrange(8))
+    ip_args = dict(src="10.0.0.9", dst=ip_text(dst), ttl=rng.randrange(1, 256),
+                   id=rng.randrange(1 << 16))
+    if options:
+        ip_args["options"] = [IPOption(b"\x01" * (4 * options))]
+    if fragment == "mf":
+        ip_args["flags"] = "MF"
+    elif fragment == "offset":
+        ip_args["frag"] = rng.randrange(1, 1 << 13)
+    if protocol is not None:
+        ip_args["proto"] = protocol
+    ip = IP(**ip_args)
+    udp_args = dict(sport=rng.randrange(1024, 65536), dport=dport)
+    if udp_len is not None:
+        udp_args["len"] = udp_len
+    pkt = layers / ip / UDP(**udp_args) / Raw(bytes(payload))
+    data = bytearray(bytes(pkt))
+    if ethertype is not None:
+        data[12] = ethertype >> 8
+        data[13] = ethertype & 255
+    ip_start = 14 + (4 if vlan is not None and not double_tag else 0)
+    if version is not None:
+        data[ip_start] = (version << 4) | (data[ip_start] & 15)
+    if bad_checksum:
+        data[ip_start + 10] ^= 1 + rng.randrange(255)
+    data += bytes(rng.randrange(256) for _ in range(pad))
+    if truncate is not None:
+        data = data[:truncate]
+    return data
+
+
+def payload_offset(vlan=None, options=0):
+    return 14 + (4 if vlan is not None else 0) + 20 + 4 * options + 8
+
+
+# Type layouts
+def lanes_ok(descs, index):
+    """Check that descriptor index always finds a lane, at any alignment."""
+    end = descs[index].end
+    earlier = 0
+    for d, ds in descs.items():
+        if d == index:
+            continue
+        if end - 15 <= ds.end < end or (ds.end == end and d < index):
+            earlier += 1
+    return earlier <= 3
+
+
+def random_layout(rng, code, framing, trigger_end=None, key_len=None, extra=None, max_offset=48):
+    """Draw one type layout that passes the ARM checks and always delivers key and trigger."""
+    reserved = framing.header_bytes() | {0, 1, 2, 3}
+    low = max(reserved) + 1
+    for _ in range(1000):
+        te = trigger_end if trigger_end is not None else rng.choice([15, 15, rng.randrange(15, 40)])
+        tl = min(rng.randrange(1, 9), te - low + 1)
+        trigger = Desc(te - tl + 1, tl, rng.randrange(2), rng.randrange(2))
+        kl = key_len if key_len is not None else rng.choice([2, 4, 8, 8])
+        room = trigger.offset - low
+        if room < 1:
+            continue
+        kl = min(kl, room)
+        ke = rng.randrange(low + kl - 1, trigger.offset)
+        key = Desc(ke - kl + 1, kl, rng.randrange(2), rng.randrange(2))
+        indices = list(range(DESCS))
+        rng.shuffle(indices)
+        descs = {indices[0]: key, indices[1]: trigger}
+        count = extra if extra is not None else rng.randrange(2, 14)
+        for d in indices[2:2 + count]:
+            length = rng.randrange(1, 9)
+            offset = rng.randrange(low - 2 if low > 2 else 0, max_offset)
+            offset = max(offset, framing.type_offset - length + 1, 0)
+            descs[d] = Desc(offset, length, rng.randrange(2), rng.randrange(2))
+        if lanes_ok(descs, indices[0]) and lanes_ok(descs, indices[1]):
+            return Layout(code, indices[0], indices[1], descs)
+    raise RuntimeError("no layout found")
+
+
+# Message building
+def field_value(rng, desc):
+    bits = 8 * desc.length
+    pick = rng.randrange(10)
+    if pick < 4:
+        value = rng.randrange(-3000, 3000)
+    elif pick < 7:
+        value = rng.randrange(0, 70000)
+    else:
+        value = rng.randrange(-(1 << (bits - 1)), 1 << (bits - 1))
+    return value & ((1 << bits) - 1)
+
+
+def put_field(msg, desc, value):
+    raw = value.to_bytes(desc.length, "big" if desc.big_endian else "little")
+    for i, b in enumerate(raw):
+        if desc.offset + i < len(msg):
+            msg[desc.offset + i] = b
+
+
+def build_message(rng, feed, framing, layout, length, key, code=None, values=None):
+    """Return message bytes with the type byte, length field and key in place."""
+    msg = bytearray(rng.randrange(256) for _ in range(length))
+    if layout is not None:
+        for d, desc in layout.descs.items():
+            if d == layout.key:
+                continue
+            value = values[d] if values and d in values else field_value(rng, desc)
+            put_field(msg, desc, value)
+        put_field(msg, layout.descs[layout.key], key & ((1 << (8 * layout.descs[layout.key].length)) - 1))
+    declared = length - framing.len_adjust
+    if framing.len_wide:
+        raw = declared.to_bytes(2, "big" if framing.len_be else "little")
+        msg[framing.len_offset] = raw[0]
+        msg[framing.len_offset + 1] = raw[1]
+    else:
+        msg[framing.len_offset] = declared & 255
+    msg[framing.type_offset] = layout.code if code is None else code
+    return msg
+
+
+def unused_code(feed):
+    used = {lay.code for lay in feed.types.values()}
+    code = 0x7F
+    while code in used:
+        code = (code + 1) & 255
+    return code
+
+
+class Profile:
+    """Shared drawing helpers for all tests."""
+
+    def __init__(self, rng, feed, stim):
+        self.rng = rng
+        self.feed = feed
+        self.stim = stim
+        self.framing = feed.framing
+
+    def key_for(self, layout, miss=False):
+        bits = 8 * layout.descs[layout.key].length
+        fitting = [(i, k) for i, k in self.feed.insts.items() if k < (1 << bits)]
+        if miss or not fitting:
+            while True:
+                key = self.rng.randrange(1 << bits)
+                if key not in self.feed.insts.values():
+                    return key
+        return self.rng.choice(fitting)[1]
+
+    def message(self, t=None, kind="decision", length=None):
+        rng = self.rng
+        if t is None:
+            t = rng.choice(sorted(self.feed.types))
+        layout = self.feed.types[t]
+        te = layout.trigger_end
+        ke = layout.key_end
+        if length is None:
+            if kind == "flagged" and te >= MIN_MSG:
+                length = rng.randrange(max(MIN_MSG, ke + 1), te + 1)
+            elif kind == "nokey" and ke >= MIN_MSG:
+                length = rng.randrange(MIN_MSG, ke + 1)
+            else:
+                length = rng.choice([te + 1, te + 1 + rng.randrange(20), max(te + 1, rng.randrange(16, 64))])
+        key = self.key_for(layout, miss=(kind == "miss"))
+        code = unused_code(self.feed) if kind == "unknown" else None
+        self.stim.messages += 1
+        return build_message(rng, self.feed, self.framing, layout, length, key, code=code)
+
+    def mixed_message(self):
+        pick = self.rng.randrange(100)
+        if pick < 70:
+            return self.message()
+        if pick < 78:
+            return self.message(kind="miss")
+        if pick < 84:
+            return self.message(kind="unknown")
+        if pick < 92:
+            return self.message(kind="flagged")
+        return self.message(kind="nokey")
+
+    def datagram(self, messages, remnant=0, header=None):
+        hdr = header if header is not None else bytes(self.rng.randrange(256)
+                                                    for _ in range(self.framing.hdr_len))
+        body = bytearray(hdr)
+        for msg in messages:
+            body += msg
+        if remnant:
+            body += bytes(self.rng.randrange(256) for _ in range(remnant))
+        return body
+
+    def frame(self, payload, gap=None, fcs=0, actions=(), **kw):
+        if gap is None:
+            gap = self.rng.choice([0, 0, 1, 2, self.rng.randrange(0, 40)])
+        if "dport" not in kw:
+            kw["dport"], kw["dst"] = accepted_destination(self.rng)
+        data = build_frame(self.rng, payload, **kw)
+        self.stim.frame(data, gap=gap, fcs=fcs, actions=actions)
+        return data
+
+
+def base_feed(rng, n_types=4, framing=None, n_insts=40, key_len=None, trigger_end=None, extra=None):
+    feed = Feed()
+    feed.framing = framing or Framing(hdr_len=rng.randrange(0, 12), type_offset=2)
+    feed.filters = default_filters()
+    codes = rng.sample(range(1, 0x70), n_types)
+    slots = sorted(rng.sample(range(TYPES), n_types))
+    for t, code in zip(slots, codes):
+        feed.types[t] = random_layout(rng, code, feed.framing, trigger_end=trigger_end, key_len=key_len,
+                                      extra=extra)
+    indices = rng.sample(range(256), n_insts)
+    for n, i in enumerate(indices):
+        feed.insts[i] = rng.randrange(1 << 16) if n % 2 == 0 else rng.randrange(1 << 64)
+    # Two entries with one key: the lower index must win
+    if n_insts >= 4:
+        low, high = sorted(indices[:2])
+        feed.insts[high] = feed.insts[low]
+    return feed
+
+
+# Test profiles
+def gen_smoke(rng):
+    feed = base_feed(rng, n_types=1, n_insts=4)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    t = next(iter(feed.types))
+    prof.frame(prof.datagram([prof.message(t)]), gap=4)
+    return feed, stim
+
+
+def random_frames(prof, count, kinds=True, fcs_rate=0):
+    rng = prof.rng
+    for _ in range(count):
+        pick = rng.randrange(100) if kinds else 99
+        fcs = 1 if rng.randrange(100) < fcs_rate else 0
+        vlan = rng.choice([None, None, rng.randrange(4096)])
+        options = rng.choice([0, 0, rng.randrange(1, 11)])
+        n_msgs = rng.choice([1, 2, 3, rng.randrange(1, 9), 8])
+        msgs = [prof.mixed_message() if kinds else prof.message() for _ in range(n_msgs)]
+        if pick < 3:
+            # Runt
+            prof.stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(1, 17))),
+                            gap=rng.randrange(3), fcs=fcs)
+        elif pick < 6:
+            prof.frame(prof.datagram(msgs), fcs=fcs, bad_checksum=True, vlan=vlan, options=options)
+        elif pick < 8:
+            prof.frame(prof.datagram(msgs), fcs=fcs, fragment=rng.choice(["mf", "offset"]), vlan=vlan)
+        elif pick < 10:
+            dport, dst = rejected_destination(rng)
+            prof.frame(prof.datagram(msgs), fcs=fcs, dport=dport, dst=dst, vlan=vlan, options=options)
+        elif pick < 11:
+            prof.frame(prof.datagram(msgs), fcs=fcs, ethertype=0x86DD)
+        elif pick < 12:
+            prof.frame(prof.datagram(msgs), fcs=fcs, double_tag=True)
+        elif pick < 13:
+            prof.frame(prof.datagram(msgs), fcs=fcs, protocol=6, vlan=vlan)
+        elif pick < 14:
+            prof.frame(prof.datagram(msgs), fcs=fcs, version=6)
+        elif pick < 18:
+            # Truncated datagram
+            data_len = payload_offset(vlan, options) + len(prof.datagram(msgs))
+            cut = rng.randrange(max(payload_offset(vlan, options) - 10, 17), data_len)
+            prof.frame(prof.datagram(msgs), fcs=fcs, vlan=vlan, options=options, truncate=cut)
+        elif pick < 22:
+            # Short remnant or ninth message
+            extra = [prof.message() for _ in range(max(0, 9 - n_msgs))] if rng.randrange(2) else []
+            prof.frame(prof.datagram(msgs + extra, remnant=rng.randrange(1, 16)), fcs=fcs, vlan=vlan,
+                       options=options)
+        elif pick < 25:
+            # Declared length under 16 ends delineation
+            bad = bytearray(prof.message())
+            declared = rng.randrange(0, MIN_MSG) - prof.framing.len_adjust
+            fr = prof.framing
+            if fr.len_wide:
+                raw = (declared & 0xFFFF).to_bytes(2, "big" if fr.len_be else "little")
+                bad[fr.len_offset] = raw[0]
+                bad[fr.len_offset + 1] = raw[1]
+            else:
+                bad[fr.len_offset] = declared & 255
+            prof.frame(prof.datagram(msgs[:3] + [bad] + msgs[3:]), fcs=fcs, vlan=vlan)
+        elif pick < 30:
+            prof.frame(prof.datagram(msgs), fcs=fcs, vlan=vlan, options=options, pad=rng.randrange(1, 40))
+        else:
+            prof.frame(prof.datagram(msgs), fcs=fcs, vlan=vlan, options=options)
+
+
+def gen_random(rng):
+    type_offset = rng.randrange(0, 6)
+    len_offset = rng.choice([o for o in range(0, 6) if o != type_offset and o + 1 != type_offset])
+    wide = rng.randrange(2)
+    framing = Framing(hdr_len=rng.randrange(0, 20), len_offset=len_offset, len_wide=wide,
+                      len_be=rng.randrange(2), len_adjust=rng.randrange(-4, 9), type_offset=type_offset)
+    feed = base_feed(rng, n_types=rng.randrange(3, 9), framing=framing)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    random_frames(prof, 300, kinds=True, fcs_rate=5)
+    return feed, stim
+
+
+def gen_sweep(rng, rate=False, beats=0):
+    framing = Framing(hdr_len=0, len_offset=0, len_wide=1, len_be=1, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    for t, code in enumerate([0x21, 0x35]):
+        feed.types[t] = random_layout(rng, code, Framing(len_offset=1, type_offset=0), trigger_end=15,
+                                      extra=2, max_offset=12)
+    for n, i in enumerate(rng.sample(range(256), 16)):
+        feed.insts[i] = rng.randrange(1 << 16)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    if rate:
+        framing.hdr_len = (0 - 42) % BEAT
+        # Frames back to back, every payload beat full of 16-byte messages
+        sent = 0
+        while sent < beats:
+            msgs = [prof.message(length=16) for _ in range(MAX_MSGS)]
+            data = prof.frame(prof.datagram(msgs), gap=0)
+            sent += (len(data) + BEAT - 1) // BEAT
+        return feed, stim
+    for type_offset in (0, 2):
+        for align in range(BEAT):
+            fr = Framing(hdr_len=0, len_offset=1 if type_offset == 0 else 0, len_wide=1, len_be=1,
+                         type_offset=type_offset)
+            # Payload starts at byte 42; the datagram header moves the first message
+            fr.hdr_len = (align - 42) % BEAT
+            prof.framing = fr
+            stim.framing(fr)
+            for _ in range(3):
+                msgs = [prof.message(length=16) for _ in range(MAX_MSGS)]
+                prof.frame(prof.datagram(msgs), gap=0)
+    return feed, stim
+
+
+def gen_rate(rng, beats=100000):
+    return gen_sweep(rng, rate=True, beats=beats)
+
+
+def gen_soak(rng, messages=200000):
+    feed = base_feed(rng, n_types=6)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    while stim.messages < messages:
+        n_msgs = rng.randrange(1, 9)
+        msgs = [prof.mixed_message() for _ in range(n_msgs)]
+        prof.frame(prof.datagram(msgs), gap=rng.choice([0, 0, 0, 1, rng.randrange(20)]),
+                   vlan=rng.choice([None, 3]), options=rng.choice([0, 0, 2]))
+    return feed, stim
+
+
+def gen_swap(rng):
+    feed = base_feed(rng, n_types=4)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    random_frames(prof, 400, kinds=False)
+    return feed, stim
+
+
+def gen_swap_under_load(rng):
+    feed = base_feed(rng, n_types=4)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(200):
+        msgs = [prof.message() for _ in range(rng.randrange(4, 9))]
+        prof.frame(prof.datagram(msgs), gap=0)
+    return feed, stim
+
+
+def shared_layouts(rng, feed):
+    """Two types whose descriptor 5 sits at different offsets."""
+    fr = feed.framing
+    a = random_layout(rng, 0x41, fr, trigger_end=15, extra=5, max_offset=14)
+    b = random_layout(rng, 0x42, fr, trigger_end=rng.randrange(17, 30), extra=5, max_offset=30)
+    for lay, off in ((a, 9), (b, 12)):
+        if 5 in (lay.key, lay.trigger):
+            continue
+        lay.descs[5] = Desc(off, 2, 0, 1)
+        if not (lanes_ok(lay.descs, lay.key) and lanes_ok(lay.descs, lay.trigger)):
+            del lay.descs[5]
+    feed.types = {0: a, 1: b}
+
+
+def gen_shared_beat(rng):
+    feed = base_feed(rng, n_types=2)
+    shared_layouts(rng, feed)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(150):
+        msgs = []
+        for _ in range(rng.randrange(2, 9)):
+            t = rng.choice([0, 1])
+            lay = feed.types[t]
+            msgs.append(prof.message(t, length=lay.trigger_end + 1 + rng.randrange(0, 9)))
+        prof.frame(prof.datagram(msgs), gap=rng.choice([0, 0, 3]))
+    return feed, stim
+
+
+def gen_field_after_trigger(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    descs = {0: Desc(4, 8, 0, 0), 1: Desc(12, 2, 1, 1), 2: Desc(14, 4, 0, 1), 3: Desc(18, 2, 1, 0),
+             4: Desc(24, 4, 0, 1), 5: Desc(28, 2, 0, 0)}
+    feed.types[3] = Layout(0x55, 0, 3, descs)
+    feed.insts[17] = 0x1122334455667788
+    feed.options["equal_scores"] = 1
+    feed.options["feat_pairs"] = "0x003e"
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    msg = prof.message(3, length=40)
+    for align in range(BEAT):
+        fr = Framing(hdr_len=(align - 42) % BEAT, type_offset=2)
+        stim.framing(fr)
+        prof.framing = fr
+        header = bytes(fr.hdr_len)
+        prof.frame(prof.datagram([msg, msg], header=header), gap=2)
+    return feed, stim
+
+
+def gen_state_before_key(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    descs = {0: Desc(4, 2, 0, 1), 2: Desc(8, 4, 0, 0), 3: Desc(12, 2, 0, 1),
+             4: Desc(14, 2, 0, 0), 5: Desc(16, 4, 0, 1), 6: Desc(20, 2, 0, 0)}
+    feed.types[0] = Layout(0x61, 2, 5, descs)
+    for n, i in enumerate(rng.sample(range(256), 6)):
+        feed.insts[i] = rng.randrange(1 << 32)
+    feed.options["state_features"] = 100
+    feed.options["feat_pairs"] = "0x0039"
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for start in (0, 4):
+        fr = Framing(hdr_len=(start - 42) % BEAT, type_offset=2)
+        stim.framing(fr)
+        prof.framing = fr
+        for _ in range(20):
+            prof.frame(prof.datagram([prof.message(0, length=32)]), gap=3)
+    return feed, stim
+
+
+def gen_no_feature_lanes(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    feed.types[0] = Layout(0x71, 0, 1, {0: Desc(4, 4), 1: Desc(14, 2), 2: Desc(8, 2, 0, 1), 3: Desc(10, 4)})
+    feed.types[1] = Layout(0x72, 12, 13, {12: Desc(4, 4), 13: Desc(16, 2), 14: Desc(20, 2)})
+    for i in rng.sample(range(256), 4):
+        feed.insts[i] = rng.randrange(1 << 32)
+    feed.options["feat_desc_mask"] = "0x00ff"
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(60):
+        order = [rng.choice([0, 1]) for _ in range(rng.randrange(2, 9))]
+        prof.frame(prof.datagram([prof.message(t) for t in order]), gap=rng.choice([0, 2]))
+    return feed, stim
+
+
+def long_message_actions(prof, t, kind):
+    """A long message with a CAM commit or INST_ACT write issued in its middle."""
+    rng = prof.rng
+    feed = prof.feed
+    layout = feed.types[t]
+    index, key = rng.choice(sorted(feed.insts.items()))
+    bits = 8 * layout.descs[layout.key].length
+    while key >= (1 << bits):
+        index, key = rng.choice(sorted(feed.insts.items()))
+    # Long enough that two serial commits finish eight cycles before the end
+    length = 1400
+    msg = build_message(rng, feed, prof.framing, layout, length, key)
+    start = payload_offset() + prof.framing.hdr_len
+    key_beat = (start + layout.key_end) // BEAT
+    act_beat = key_beat + 10
+    actions = []
+    if kind in ("rewrite", "clear"):
+        new_key = rng.randrange(1 << bits)
+        actions.append("cam %d %d 0x%016x 1 %d" % (act_beat, index, new_key, 1 if kind == "clear" else 0))
+        feed_key = new_key
+    elif kind == "recommit":
+        actions.append("cam %d %d 0x%016x 1 0" % (act_beat, index, key))
+        feed_key = key
+    elif kind == "twice":
+        actions.append("cam %d %d 0x%016x 1 0" % (act_beat, index, key))
+        actions.append("cam %d %d 0x%016x 1 0" % (act_beat + 30, index, key))
+        feed_key = key
+    elif kind == "act":
+        buy = rng.randrange(-5000, 5000)
+        actions.append("act %d %d %d %d" % (act_beat, index, buy, buy - rng.randrange(1, 3000)))
+        actions.append("cam %d %d 0x%016x 1 0" % (act_beat + 30, index, key))
+        feed_key = key
+    prof.feed.insts[index] = feed_key
+    prof.frame(prof.datagram([msg]), gap=8, actions=actions, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+    # Follow with short messages of the same instrument after the writes have settled
+    follow = build_message(rng, feed, prof.framing, layout, layout.trigger_end + 1, feed_key)
+    prof.frame(prof.datagram([follow, follow]), gap=40, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+
+
+def gen_cam_rewrite(rng):
+    feed = base_feed(rng, n_types=2, n_insts=8)
+    feed.options["state_features"] = 60
+    feed.initial_insts = dict(feed.insts)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    t = sorted(feed.types)[0]
+    for kind in ("rewrite", "clear", "twice", "recommit", "rewrite", "clear", "twice"):
+        long_message_actions(prof, t, kind)
+    return feed, stim
+
+
+def gen_act_in_flight(rng):
+    feed = base_feed(rng, n_types=2, n_insts=8)
+    feed.initial_insts = dict(feed.insts)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    t = sorted(feed.types)[0]
+    for _ in range(6):
+        long_message_actions(prof, t, "act")
+    return feed, stim
+
+
+def gen_remnant_cut(rng):
+    feed = base_feed(rng, n_types=2, trigger_end=15)
+    feed.framing.hdr_len = (8 - 42) % BEAT
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    start = payload_offset() + feed.framing.hdr_len
+    for cut in range(1, 16):
+        for _ in range(2):
+            # Previous message triggers in the beat where the cut message starts mid-beat
+            first_len = 16 + rng.randrange(0, 8)
+            t = rng.choice(sorted(feed.types))
+            first = prof.message(t, length=first_len)
+            second = prof.message(t, length=40)
+            body = prof.datagram([first, second])
+            udp_len = 8 + len(body) - (len(second) - cut)
+            prof.frame(body, udp_len=udp_len, gap=2)
+    return feed, stim
+
+
+def gen_lane_alignment(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    descs = {0: Desc(4, 4, 0, 0), 1: Desc(11, 2, 0, 1), 2: Desc(13, 2, 1, 1), 3: Desc(25, 2, 0, 0),
+             4: Desc(27, 2, 1, 0), 5: Desc(29, 2, 0, 1)}
+    feed.types[0] = Layout(0x33, 0, 5, descs)
+    feed.insts[5] = 0x0BADCAFE
+    feed.options["equal_scores"] = 1
+    feed.options["feat_pairs"] = "0x003e"
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    msg = prof.message(0, length=31)
+    for align in (0, 1):
+        # The first 17-byte filler leaves the 31-byte message at alignment 1 of a shared beat
+        lead = 16 + align
+        fr = Framing(hdr_len=(align - lead - 42) % BEAT, type_offset=2)
+        stim.framing(fr)
+        prof.framing = fr
+        filler = build_message(rng, feed, fr, feed.types[0], lead, 0x0BADCAFE)
+        for _ in range(4):
+            prof.frame(prof.datagram([filler, msg, msg], header=bytes(fr.hdr_len)), gap=2)
+    return feed, stim
+
+
+def gen_kind(rng, kind, count=120):
+    feed = base_feed(rng, n_types=4)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(count):
+        msgs = [prof.message(kind=kind) if rng.randrange(3) else prof.message()
+                for _ in range(rng.randrange(1, 9))]
+        prof.frame(prof.datagram(msgs))
+    return feed, stim
+
+
+def gen_same_instrument(rng):
+    feed = base_feed(rng, n_types=3, n_insts=3)
+    feed.options["state_features"] = 70
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    index, key = sorted(feed.insts.items())[0]
+    feed.insts = {index: key & 0xFFFF}
+    for spacing in range(0, 12):
+        for _ in range(6):
+            msgs = []
+            for n in range(MAX_MSGS):
+                t = rng.choice(sorted(feed.types))
+                lay = feed.types[t]
+                msgs.append(prof.message(t, length=lay.trigger_end + 1 + spacing))
+            prof.frame(prof.datagram(msgs), gap=spacing % 3)
+    return feed, stim
+
+
+def gen_saturation(rng):
+    feed = base_feed(rng, n_types=3)
+    feed.options["saturate"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    random_frames(prof, 150, kinds=False)
+    return feed, stim
+
+
+def gen_missing_features(rng):
+    feed = base_feed(rng, n_types=4, extra=3)
+    feed.options["missing"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(150):
+        msgs = [prof.message(kind=rng.choice(["decision", "flagged", "decision"])) for _ in range(rng.randrange(1, 6))]
+        prof.frame(prof.datagram(msgs))
+    return feed, stim
+
+
+def gen_truncated(rng):
+    feed = base_feed(rng, n_types=3)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(120):
+        msgs = [prof.message() for _ in range(rng.randrange(1, 5))]
+        body = prof.datagram(msgs)
+        end = payload_offset() + len(body)
+        cut = end - rng.randrange(1, min(len(msgs[-1]) - 15, 40) + 1)
+        prof.frame(body, truncate=cut, gap=rng.choice([0, 3]), vlan=None, options=0)
+    return feed, stim
+
+
+def gen_retract(rng):
+    feed = base_feed(rng, n_types=4)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(120):
+        n_short = rng.randrange(1, 7)
+        msgs = [prof.mixed_message() if rng.randrange(3) == 0 else prof.message(length=None)
+                for _ in range(n_short)]
+        tail = prof.message(length=rng.choice([40, 120, 200, 300]))
+        prof.frame(prof.datagram(msgs + [tail]), fcs=rng.choice([1, 1, 0]), gap=rng.choice([0, 5]))
+    return feed, stim
+
+
+def gen_accept_boundary(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = base_feed(rng, n_types=2, framing=framing, trigger_end=15)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    t = sorted(feed.types)[0]
+    # Calibration train of one-beat messages starting at byte 0 of each beat
+    fr = Framing(hdr_len=(0 - 42) % BEAT, type_offset=2)
+    stim.framing(fr)
+    prof.framing = fr
+    for _ in range(24):
+        prof.frame(prof.datagram([prof.message(t, length=16) for _ in range(MAX_MSGS)],
+                                 header=bytes(fr.hdr_len)), gap=0)
+    # Straddling messages: first bytes at beat offset 8, sixteenth byte in the next beat
+    fr2 = Framing(hdr_len=(8 - 42) % BEAT, type_offset=2)
+    stim.framing(fr2)
+    prof.framing = fr2
+    for _ in range(24):
+        prof.frame(prof.datagram([prof.message(t, length=48) for _ in range(2)],
+                                 header=bytes(fr2.hdr_len)), gap=0)
+    return feed, stim
+
+
+def gen_log(rng):
+    feed = base_feed(rng, n_types=3)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(150):
+        msgs = [prof.message(length=16 if rng.randrange(2) else None) for _ in range(rng.randrange(4, 9))]
+        prof.frame(prof.datagram(msgs), gap=0, fcs=1 if rng.randrange(20) == 0 else 0)
+    return feed, stim
+
+
+def gen_reset(rng):
+    feed = base_feed(rng, n_types=3)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    random_frames(prof, 120, kinds=True, fcs_rate=3)
+    return feed, stim
+
+
+def gen_registers(rng):
+    feed = base_feed(rng, n_types=2, n_insts=8)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(10):
+        prof.frame(prof.datagram([prof.message() for _ in range(3)]), gap=5)
+    return feed, stim
+
+
+TESTS = {
+    "smoke": gen_smoke,
+    "registers": gen_registers,
+    "random": gen_random,
+    "latency_sweep": gen_sweep,
+    "swap": gen_swap,
+    "shared_beat": gen_shared_beat,
+    "field_after_trigger": gen_field_after_trigger,
+    "state_before_key": gen_state_before_key,
+    "no_feature_lanes": gen_no_feature_lanes,
+    "cam_rewrite": gen_cam_rewrite,
+    "act_in_flight": gen_act_in_flight,
+    "remnant_cut": gen_remnant_cut,
+    "lane_alignment": gen_lane_alignment,
+    "cam_miss": lambda rng: gen_kind(rng, "miss"),
+    "unknown_type": lambda rng: gen_kind(rng, "unknown"),
+    "same_instrument": gen_same_instrument,
+    "saturation": gen_saturation,
+    "missing_features": gen_missing_features,
+    "truncated": gen_truncated,
+    "retract": gen_retract,
+    "accept_boundary": gen_accept_boundary,
+    "log": gen_log,
+    "reset": gen_reset,
+    "rate": gen_rate,
+    "latency_soak": gen_soak,
+    "swap_under_load": gen_swap_under_load,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Kawau-GBDT stimulus generator")
+    parser.add_argument("--test", required=True, choices=sorted(TESTS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--size", type=int, default=0,
+                        help="beats for rate, messages for latency_soak (0 keeps the full size)")
+    args, extra = parser.parse_known_args()
+    # Simulation plusargs may follow; +SIZE=n sets the size
+    for item in extra:
+        if item.startswith("+SIZE="):
+            args.size = int(item.split("=", 1)[1])
+        elif not item.startswith("+"):
+            parser.error("unknown argument %s" % item)
+    rng = random.Random(args.seed * 7919 + sum(map(ord, args.test)))
+    print("kw_gen: test %s seed %d" % (args.test, args.seed), flush=True)
+    if args.test == "rate" and args.size:
+        feed, stim = gen_rate(rng, beats=args.size)
+    elif args.test == "latency_soak" and args.size:
+        feed, stim = gen_soak(rng, messages=args.size)
+    else:
+        feed, stim = TESTS[args.test](rng)
+    os.makedirs(args.out, exist_ok=True)
+    feed.write(os.path.join(args.out, "feed.txt"))
+    stim.write(os.path.join(args.out, "frames.txt"))
+    print("kw_gen: wrote %d frames, %d messages to %s" % (stim.frames, stim.messages, args.out), flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1457 @@
+// Kawau-GBDT testbench classes
+
+package kw_tb_pkg;
+  import kw_pkg::*;
+
+  localparam kw_cfg_t Cfg = KW_CFG;
+  localparam int unsigned Latency = Cfg.latency;
+  localparam int unsigned Instruments = 256;
+  localparam int unsigned StateWords = 8;
+  localparam int unsigned Types = 16;
+  localparam int unsigned Descs = 16;
+  localparam int unsigned Features = 32;
+  localparam int unsigned Trees = 32;
+  localparam int unsigned TreeNodes = 63;
+  localparam int unsigned Leaves = 64;
+  localparam int unsigned PoolSize = 1024;
+  localparam int unsigned Filters = 16;
+  localparam int unsigned Counters = 21;
+  localparam int unsigned MaxMessages = 8;
+  localparam int unsigned MinMessage = 16;
+
+  // Register kinds, numbered as in kw_dpi.c
+  typedef enum int unsigned {
+    REG_ID,
+    REG_BUILD0,
+    REG_BUILD1,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_FRAME_HDR,
+    REG_FRAME_LEN,
+    REG_TYPE_OFFSET,
+    REG_FILTER_CFG,
+    REG_FILTER_GROUP,
+    REG_CTX_STATUS,
+    REG_CTX_CRC_EXPECT,
+    REG_CTX_ARM,
+    REG_CTX_SWAP_SEQ,
+    REG_CTX_CRC_SEEN,
+    REG_COUNTER_LO,
+    REG_COUNTER_HI,
+    REG_CAM_KEY_LO,
+    REG_CAM_KEY_HI,
+    REG_CAM_CTRL,
+    REG_ACT_BUY,
+    REG_ACT_SELL,
+    REG_SHADOW,
+    REG_ID_VALUE,
+    REG_COUNTER_COUNT,
+    REG_IMG_WORDS
+  } kw_reg_e;
+
+  import "DPI-C" function int unsigned kw_reg_addr(
+    input int unsigned reg_kind,
+    input int unsigned index
+  );
+
+  function automatic bit [17:0] reg_addr(kw_reg_e kind, int unsigned index = 0);
+    return 18'(kw_reg_addr(int'(kind), index));
+  endfunction
+
+  string counter_names[Counters] = '{
+      "RX_FRAMES",
+      "RX_DISCARDED",
+      "RX_FILTERED",
+      "RX_TRUNCATED",
+      "RX_FCS_ERRORS",
+      "MSG_ACCEPTED",
+      "MSG_REJECTED",
+      "DEC_PASS",
+      "DEC_BUY",
+      "DEC_SELL",
+      "FLAGGED_PASS",
+      "DROP_NO_MODEL",
+      "DROP_UNKNOWN_TYPE",
+      "DROP_NO_KEY",
+      "DROP_CAM_MISS",
+      "DROP_FCS",
+      "RETRACTS",
+      "SWAPS",
+      "FIELD_OVERFLOW",
+      "FEATURE_OVERFLOW",
+      "LOG_DROPS"
+  };
+
+  // Seeded random source, xorshift64*
+  class kw_rng;
+    bit [63:0] s;
+
+    function new(bit [63:0] seed);
+      s = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (s == 0) s = 1;
+      void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      s ^= s >> 12;
+      s ^= s << 25;
+      s ^= s >> 27;
+      return s * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      bit [63:0] r;
+      if (n == 0) return 0;
+      r = next();
+      return int'(r[62:0] % 63'(n));
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(below(int'(hi - lo + 1)));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // zlib crc32, table driven
+  class kw_crc32;
+    static bit [31:0] table_words[256];
+    static bit ready = 0;
+
+    static function void init();
+      bit [31:0] c;
+      for (int n = 0; n < 256; n++) begin
+        c = 32'(n);
+        for (int k = 0; k < 8; k++) c = c[0] ? (32'hEDB8_8320 ^ (c >> 1)) : (c >> 1);
+        table_words[n] = c;
+      end
+      ready = 1;
+    endfunction
+
+    // Running value starts at 32'hFFFF_FFFF and is inverted at the end
+    static function bit [31:0] add_byte(bit [31:0] running, byte unsigned b);
+      if (!ready) init();
+      return table_words[(running ^ 32'(b)) & 32'hFF] ^ (running >> 8);
+    endfunction
+
+    static function bit [31:0] of_bytes(byte unsigned data[$]);
+      bit [31:0] running = 32'hFFFF_FFFF;
+      foreach (data[i]) running = add_byte(running, data[i]);
+      return ~running;
+    endfunction
+  endclass
+
+  // Decoded model of one context, for fast evaluation
+  class kw_ctx_cfg;
+    bit type_en[Types];
+    bit [7:0] type_code[Types];
+    int unsigned type_key[Types];
+    int unsigned type_trig[Types];
+    bit desc_en[Types][Descs];
+    bit desc_signed[Types][Descs];
+    bit desc_be[Types][Descs];
+    int unsigned desc_len[Types][Descs];
+    int unsigned desc_off[Types][Descs];
+    int unsigned upd_op[Types][StateWords];
+    int unsigned upd_desc[Types][StateWords];
+    bit feat_en[Features];
+    bit feat_state[Features];
+    int unsigned feat_word[Features];
+    int unsigned feat_desc[Features];
+    int unsigned feat_shift[Features];
+    int feat_offset[Features];
+    int bias;
+    int thresholds[Features][$];
+    int unsigned node_feat[Trees][TreeNodes];
+    int unsigned node_rank[Trees][TreeNodes];
+    bit node_right[Trees][TreeNodes];
+    int leaf[Trees][Leaves];
+  endclass
+
+  // One copy of the context image
+  class kw_image;
+    bit [31:0] word[ImageWords];
+    bit frozen;
+    kw_ctx_cfg decoded;
+    string name;
+
+    static function bit [31:0] mask(int unsigned w);
+      if (w < 'h200) begin
+        int unsigned slot = w % ImageTypeStride;
+        if (slot == 0) return 32'h8000_FFFF;
+        if (slot <= 16) return 32'hE700_00FF;
+        if (slot <= 24) return 32'h0007_000F;
+        return 0;
+      end
+      if (w < 'h240) return (w % 2 == 0) ? 32'hC70F_000F : 32'hFFFF_FFFF;
+      if (w == 'h240) return 32'h003F_FFFF;
+      if (w < 'h400) return 0;
+      if (w < 'h800) return ((w - 'h400) < Cfg.comparators) ? 32'h9F1F_FFFF : 0;
+      if (w < 'h1000) begin
+        if ((w - 'h800) / ImageNodeStride >= Cfg.trees) return 0;
+        return ((w % ImageNodeStride) == 63) ? 0 : 32'h0001_1F1F;
+      end
+      if (w < 'h1800) return ((w - 'h1000) / ImageLeafStride < Cfg.trees) ? 32'h0000_FFFF : 0;
+      return 0;
+    endfunction
+
+    function new(string name = "image");
+      this.name = name;
+    endfunction
+
+    function void set(int unsigned w, bit [31:0] value);
+      if (frozen) $fatal(1, "kw_image %s: write after freeze", name);
+      word[w] = value & mask(w);
+      decoded = null;
+    endfunction
+
+    function kw_image clone(string name);
+      kw_image c = new(name);
+      c.word = word;
+      return c;
+    endfunction
+
+    function bit [31:0] crc();
+      bit [31:0] running = 32'hFFFF_FFFF;
+      for (int w = 0; w < ImageWords; w++)
+        for (int b = 0; b < 4; b++) running = kw_crc32::add_byte(running, word[w][8*b+:8]);
+      return ~running;
+    endfunction
+
+    function kw_ctx_cfg decode();
+      kw_ctx_cfg c;
+      if (decoded != null) return decoded;
+      c = new();
+      for (int t = 0; t < Types; t++) begin
+        bit [31:0] v = word[ImageTypeStride*t];
+        c.type_en[t] = v[31];
+        c.type_trig[t] = v[15:12];
+        c.type_key[t] = v[11:8];
+        c.type_code[t] = v[7:0];
+        for (int d = 0; d < Descs; d++) begin
+          bit [31:0] dv = word[ImageTypeStride*t+ImageTypeDescBase+d];
+          c.desc_en[t][d] = dv[31];
+          c.desc_signed[t][d] = dv[30];
+          c.desc_be[t][d] = dv[29];
+          c.desc_len[t][d] = int'(dv[26:24]) + 1;
+          c.desc_off[t][d] = dv[7:0];
+        end
+        for (int w = 0; w < StateWords; w++) begin
+          bit [31:0] uv = word[ImageTypeStride*t+ImageTypeUpdateBase+w];
+          c.upd_op[t][w] = uv[18:16];
+          c.upd_desc[t][w] = uv[3:0];
+        end
+      end
+      for (int f = 0; f < Features; f++) begin
+        bit [31:0] fv = word[ImageFeatureBase+2*f];
+        c.feat_en[f] = fv[31];
+        c.feat_state[f] = fv[30];
+        c.feat_word[f] = fv[26:24];
+        c.feat_desc[f] = fv[19:16];
+        c.feat_shift[f] = fv[3:0];
+        c.feat_offset[f] = int'(word[ImageFeatureBase+2*f+1]);
+        c.thresholds[f].delete();
+      end
+      c.bias = int'({{10{word[ImageBiasAddr][21]}}, word[ImageBiasAddr][21:0]});
+      for (int p = 0; p < PoolSize; p++) begin
+        bit [31:0] pv = word[ImagePoolBase+p];
+        if (pv[31]) c.thresholds[pv[28:24]].push_back(int'(signed'(pv[15:0])));
+      end
+      for (int t = 0; t < Trees; t++) begin
+        for (int n = 0; n < TreeNodes; n++) begin
+          bit [31:0] nv = word[ImageNodeBase+ImageNodeStride*t+n];
+          c.node_right[t][n] = nv[16];
+          c.node_rank[t][n] = nv[12:8];
+          c.node_feat[t][n] = nv[4:0];
+        end
+        for (int l = 0; l < Leaves; l++)
+          c.leaf[t][l] = int'(signed'(word[ImageLeafBase+ImageLeafStride*t+l][15:0]));
+      end
+      decoded = c;
+      return c;
+    endfunction
+  endclass
+
+  // Global configuration, sampled at frame start
+  class kw_global;
+    int unsigned hdr_len;
+    int unsigned len_offset;
+    bit len_wide;
+    bit len_be;
+    int len_adjust;
+    int unsigned type_offset;
+    bit filter_en[Filters];
+    bit filter_port_en[Filters];
+    bit filter_group_en[Filters];
+    bit [15:0] filter_port[Filters];
+    bit [31:0] filter_group[Filters];
+
+    function new();
+      len_wide = 1;
+      len_be = 1;
+      type_offset = 2;
+    endfunction
+
+    function kw_global clone();
+      kw_global g = new();
+      g.hdr_len = hdr_len;
+      g.len_offset = len_offset;
+      g.len_wide = len_wide;
+      g.len_be = len_be;
+      g.len_adjust = len_adjust;
+      g.type_offset = type_offset;
+      g.filter_en = filter_en;
+      g.filter_port_en = filter_port_en;
+      g.filter_group_en = filter_group_en;
+      g.filter_port = filter_port;
+      g.filter_group = filter_group;
+      return g;
+    endfunction
+
+    function bit [31:0] frame_len_word();
+      return {16'(len_adjust), 6'd0, len_be, len_wide, 4'd0, 4'(len_offset)};
+    endfunction
+
+    function bit [31:0] filter_cfg_word(int k);
+      return {filter_en[k], 13'd0, filter_port_en[k], filter_group_en[k], filter_port[k]};
+    endfunction
+  endclass
+
+  // One type layout of the feed
+  class kw_layout;
+    bit used;
+    int unsigned code;
+    int unsigned key;
+    int unsigned trigger;
+    bit desc_en[Descs];
+    int unsigned desc_off[Descs];
+    int unsigned desc_len[Descs];
+    bit desc_be[Descs];
+    bit desc_signed[Descs];
+  endclass
+
+  // Live table write issued during a frame
+  class kw_action;
+    string kind;
+    int unsigned beat;
+    int unsigned index;
+    bit [63:0] key;
+    bit valid;
+    bit clear;
+    int buy;
+    int sell;
+  endclass
+
+  // Frame content shared by replays
+  class kw_frame_data;
+    byte unsigned bytes[];
+    int unsigned gap;
+    bit fcs;
+    bit [63:0] timestamp;
+    kw_action actions[$];
+    int unsigned line;
+  endclass
+
+  // One transmission of a frame
+  class kw_frame;
+    kw_frame_data data;
+    longint beat_edge[];
+    int unsigned beats_sent;
+    kw_global global_cfg;
+    longint earliest;
+    int unsigned number;
+
+    function new(kw_frame_data data);
+      this.data = data;
+      beat_edge = new[(data.bytes.size() + BeatBytes - 1) / BeatBytes];
+    endfunction
+
+    function int unsigned beats();
+      return beat_edge.size();
+    endfunction
+  endclass
+
+  // Feed definition read from feed.txt
+  class kw_feed;
+    kw_global global_cfg;
+    kw_layout layouts[Types];
+    bit [63:0] inst_key[int unsigned];
+    int options[string];
+
+    function new();
+      global_cfg = new();
+      foreach (layouts[t]) layouts[t] = new();
+    endfunction
+
+    function int option(string name, int fallback = 0);
+      if (options.exists(name)) return options[name];
+      return fallback;
+    endfunction
+
+    function string read(string path);
+      int fd;
+      string line;
+      string word;
+      fd = $fopen(path, "r");
+      if (fd == 0) return {"cannot open ", path};
+      while ($fgets(line, fd) > 0) begin
+        int n;
+        int a[6];
+        bit [63:0] big;
+        if (line.len() < 2 || line.getc(0) == "#") continue;
+        n = $sscanf(line, "%s", word);
+        if (word == "framing") begin
+          n = $sscanf(line, "%s %d %d %d %d %d %d", word, a[0], a[1], a[2], a[3], a[4], a[5]);
+          global_cfg.hdr_len = a[0];
+          global_cfg.len_offset = a[1];
+          global_cfg.len_wide = a[2][0];
+          global_cfg.len_be = a[3][0];
+          global_cfg.len_adjust = a[4];
+          global_cfg.type_offset = a[5];
+        end else if (word == "filter") begin
+          n = $sscanf(line, "%s %d %d %d %d %d %h", word, a[0], a[1], a[2], a[3], a[4], big);
+          global_cfg.filter_en[a[0]] = a[1][0];
+          global_cfg.filter_port_en[a[0]] = a[2][0];
+          global_cfg.filter_group_en[a[0]] = a[3][0];
+          global_cfg.filter_port[a[0]] = 16'(a[4]);
+          global_cfg.filter_group[a[0]] = big[31:0];
+        end else if (word == "type") begin
+          n = $sscanf(line, "%s %d %h %d %d", word, a[0], a[1], a[2], a[3]);
+          layouts[a[0]].used = 1;
+          layouts[a[0]].code = a[1];
+          layouts[a[0]].key = a[2];
+          layouts[a[0]].trigger = a[3];
+        end else if (word == "desc") begin
+          n = $sscanf(line, "%s %d %d %d %d %d %d", word, a[0], a[1], a[2], a[3], a[4], a[5]);
+          layouts[a[0]].desc_en[a[1]] = 1;
+          layouts[a[0]].desc_off[a[1]] = a[2];
+          layouts[a[0]].desc_len[a[1]] = a[3];
+          layouts[a[0]].desc_be[a[1]] = a[4][0];
+          layouts[a[0]].desc_signed[a[1]] = a[5][0];
+        end else if (word == "inst") begin
+          n = $sscanf(line, "%s %d %h", word, a[0], big);
+          inst_key[a[0]] = big;
+        end else if (word == "option") begin
+          string name;
+          string value;
+          n = $sscanf(line, "%s %s %s", word, name, value);
+          if (value.len() > 2 && value.substr(0, 1) == "0x") options[name] = value.substr(2, value.len() - 1).atohex();
+          else options[name] = value.atoi();
+        end else begin
+          $fclose(fd);
+          return {"bad feed line: ", line};
+        end
+      end
+      $fclose(fd);
+      return "";
+    endfunction
+  endclass
+
+  // One line of frames.txt
+  class kw_item;
+    kw_frame_data frame;
+    kw_global framing;
+  endclass
+
+  function automatic int hex_nibble(byte c);
+    if (c >= "0" && c <= "9") return c - "0";
+    if (c >= "a" && c <= "f") return c - "a" + 10;
+    if (c >= "A" && c <= "F") return c - "A" + 10;
+    return -1;
+  endfunction
+
+  // Read frames.txt into items
+  function automatic string read_frames(string path, kw_global base, ref kw_item items[$]);
+    int fd;
+    string line;
+    string word;
+    kw_action pending[$];
+    kw_global current = base;
+    int unsigned line_no = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return {"cannot open ", path};
+    while ($fgets(line, fd) > 0) begin
+      int n;
+      int a[6];
+      bit [63:0] big;
+      line_no++;
+      if (line.len() < 2 || line.getc(0) == "#") continue;
+      n = $sscanf(line, "%s", word);
+      if (word == "frame") begin
+        kw_frame_data fr = new();
+        kw_item it = new();
+        string hex;
+        int count;
+        n = $sscanf(line, "%s %d %d %h %s", word, a[0], a[1], big, hex);
+        fr.gap = a[0];
+        fr.fcs = a[1][0];
+        fr.timestamp = big;
+        fr.line = line_no;
+        count = hex.len() / 2;
+        fr.bytes = new[count];
+        for (int i = 0; i < count; i++)
+          fr.bytes[i] = byte'(hex_nibble(hex.getc(2 * i)) * 16 + hex_nibble(hex.getc(2 * i + 1)));
+        fr.actions = pending;
+        pending.delete();
+        it.frame = fr;
+        items.push_back(it);
+      end else if (word == "framing") begin
+        kw_item it = new();
+        kw_global g = current.clone();
+        n = $sscanf(line, "%s %d %d %d %d %d %d", word, a[0], a[1], a[2], a[3], a[4], a[5]);
+        g.hdr_len = a[0];
+        g.len_offset = a[1];
+        g.len_wide = a[2][0];
+        g.len_be = a[3][0];
+        g.len_adjust = a[4];
+        g.type_offset = a[5];
+        current = g;
+        it.framing = g;
+        items.push_back(it);
+      end else if (word == "cam") begin
+        kw_action act = new();
+        n = $sscanf(line, "%s %d %d %h %d %d", word, a[0], a[1], big, a[2], a[3]);
+        act.kind = "cam";
+        act.beat = a[0];
+        act.index = a[1];
+        act.key = big;
+        act.valid = a[2][0];
+        act.clear = a[3][0];
+        pending.push_back(act);
+      end else if (word == "act") begin
+        kw_action act = new();
+        n = $sscanf(line, "%s %d %d %d %d", word, a[0], a[1], a[2], a[3]);
+        act.kind = "act";
+        act.beat = a[0];
+        act.index = a[1];
+        act.buy = a[2];
+        act.sell = a[3];
+        pending.push_back(act);
+      end else begin
+        $fclose(fd);
+        return $sformatf("bad frames line %0d", line_no);
+      end
+    end
+    $fclose(fd);
+    return "";
+  endfunction
+
+  // Live table write as seen by the model
+  class kw_live_write;
+    bit is_cam;
+    int unsigned index;
+    bit [63:0] key;
+    bit valid;
+    bit clear;
+    int buy;
+    int sell;
+    longint w_edge;
+    longint b_edge;
+  endclass
+
+  // Context in use from a sequence number on
+  class kw_swap_point;
+    int unsigned seq;
+    int unsigned ctx;
+    kw_image image;
+  endclass
+
+  // Expected or observed record
+  class kw_expect;
+    bit [127:0] rec;
+    longint due;
+    longint outcome_edge;
+    longint accept_edge;
+    longint first_edge;
+    int unsigned frame_number;
+  endclass
+
+  // Random ensemble drawn by the testbench
+  class kw_ensemble;
+    static function int unsigned desc_pick(kw_feed feed, kw_rng rng, int mask);
+      int unsigned cands[$];
+      for (int d = 0; d < Descs; d++) begin
+        bit any = 0;
+        if (!mask[d]) continue;
+        for (int t = 0; t < Types; t++) if (feed.layouts[t].used && feed.layouts[t].desc_en[d]) any = 1;
+        if (any) cands.push_back(d);
+      end
+      if (cands.size() == 0 || (mask == 'hFFFF && rng.chance(5))) return rng.below(Descs);
+      return cands[rng.below(cands.size())];
+    endfunction
+
+    // Fill img with a model that passes the ARM checks
+    static function void build(kw_image img, kw_feed feed, kw_rng rng);
+      int mask = feed.option("feat_desc_mask", 'hFFFF);
+      int pairs = feed.option("feat_pairs", 0);
+      int state_pct = feed.option("state_features", 25);
+      bit saturate = feed.option("saturate", 0) != 0;
+      bit missing = feed.option("missing", 0) != 0;
+      int unsigned order[$];
+      int unsigned run_len[Features];
+      int unsigned cursor;
+      int unsigned budget;
+
+      for (int w = 0; w < ImageWords; w++) img.set(w, 0);
+
+      // Types from the feed, update rules drawn
+      for (int t = 0; t < Types; t++) begin
+        kw_layout lay = feed.layouts[t];
+        if (!lay.used) continue;
+        img.set(ImageTypeStride * t, {1'b1, 15'd0, 4'(lay.trigger), 4'(lay.key), 8'(lay.code)});
+        for (int d = 0; d < Descs; d++)
+          if (lay.desc_en[d])
+            img.set(ImageTypeStride * t + ImageTypeDescBase + d,
+                    {1'b1, lay.desc_signed[d], lay.desc_be[d], 2'd0, 3'(lay.desc_len[d] - 1), 16'd0,
+                     8'(lay.desc_off[d])});
+        for (int w = 0; w < StateWords; w++)
+          img.set(ImageTypeStride * t + ImageTypeUpdateBase + w,
+                  {13'd0, 3'(rng.below(8)), 12'd0, 4'(rng.below(Descs))});
+      end
+
+      // Features
+      for (int f = 0; f < Features; f++) begin
+        bit en = rng.chance(missing ? 60 : 92);
+        bit use_state = rng.chance(state_pct);
+        int unsigned d = desc_pick(feed, rng, mask);
+        int unsigned shift = rng.chance(70) ? rng.below(3) : rng.below(16);
+        int offset = rng.chance(80) ? rng.range(-600, 600) : int'(rng.next());
+        if (pairs != 0) begin
+          int unsigned k = 0;
+          en = 0;
+          for (int b = 0; b < Descs; b++) begin
+            if (!pairs[b]) continue;
+            if (f / 2 == k) begin
+              en = 1;
+              d = b;
+            end
+            k++;
+          end
+          use_state = state_pct >= 100;
+        end
+        if (saturate) begin
+          shift = rng.chance(50) ? 0 : rng.below(4);
+          offset = rng.chance(50) ? rng.range(-2000000, 2000000) : int'(rng.next());
+        end
+        img.set(ImageFeatureBase + 2 * f, {en, use_state, 3'd0, 3'(rng.below(StateWords)), 4'd0, 4'(d), 12'd0,
+                                           4'(shift)});
+        img.set(ImageFeatureBase + 2 * f + 1, 32'(offset));
+      end
+      img.set(ImageBiasAddr, saturate && rng.chance(50) ? (rng.chance(50) ? 32'h001F_0000 : 32'h0020_0100) :
+              32'(rng.range(-20000, 20000)));
+
+      // Pool runs at random places
+      for (int f = 0; f < Features; f++) order.push_back(f);
+      order.shuffle();
+      budget = Cfg.comparators;
+      foreach (order[i]) run_len[order[i]] = rng.chance(10) ? 0 : rng.range(1, Cfg.thresholds);
+      cursor = 0;
+      foreach (order[i]) begin
+        int unsigned f = order[i];
+        int vals[$];
+        int unsigned len = run_len[f];
+        int unsigned left = 0;
+        for (int j = i + 1; j < Features; j++) left += run_len[order[j]];
+        if (cursor + len + left > budget) len = (budget > cursor + left) ? budget - cursor - left : 0;
+        if (budget > cursor + len + left && rng.chance(40))
+          cursor += rng.below((budget - cursor - len - left) / 4 + 1);
+        // Sort offset values, which are never negative
+        for (int k = 0; k < len; k++)
+          vals.push_back(rng.chance(8) && k > 0 ? vals[k-1] :
+                         32768 + (saturate ? rng.range(-32768, 32767) : rng.range(-5000, 5000)));
+        vals.sort();
+        if (rng.chance(10) && len > 0) vals[len-1] = 65535;
+        if (rng.chance(10) && len > 0) vals[0] = 0;
+        for (int k = 0; k < len; k++)
+          img.set(ImagePoolBase + cursor + k, {1'b1, 2'd0, 5'(f), 3'd0, 5'(k), 16'(vals[k] - 32768)});
+        cursor += len;
+      end
+
+      // Nodes and leaves
+      for (int t = 0; t < Cfg.trees; t++) begin
+        for (int n = 0; n < TreeNodes; n++) begin
+          int unsigned f = rng.below(Features);
+          int unsigned r = rng.chance(85) ? rng.below(run_len[f] + 1) : rng.below(32);
+          img.set(ImageNodeBase + ImageNodeStride * t + n, {15'd0, rng.chance(50), 3'd0, 5'(r), 3'd0, 5'(f)});
+        end
+        for (int l = 0; l < Leaves; l++)
+          img.set(ImageLeafBase + ImageLeafStride * t + l,
+                  32'(saturate ? rng.range(-32768, 32767) : rng.range(-3000, 3000)));
+      end
+    endfunction
+  endclass
+
+  // Transaction-level reference model
+  class kw_model;
+    // Inputs gathered during the run
+    kw_live_write writes[$];
+    kw_swap_point swaps[$];
+
+    // Live state
+    bit [63:0] cam_key[Instruments];
+    bit cam_valid[Instruments];
+    int act_buy[Instruments];
+    int act_sell[Instruments];
+    bit act_known[Instruments];
+    bit [63:0] state[Instruments][StateWords];
+    longint unsigned count[Counters];
+    int unsigned seq;
+    int unsigned write_ptr;
+    int unsigned swap_ptr;
+
+    // Results
+    kw_expect expected[$];
+    kw_expect accepted[$];
+    string errors[$];
+    int unsigned messages;
+    int unsigned decisions;
+    int unsigned trace;
+
+    function new();
+      reset();
+    endfunction
+
+    // Block reset: INST_ACT is kept
+    function void reset();
+      foreach (cam_valid[i]) cam_valid[i] = 0;
+      foreach (state[i, w]) state[i][w] = 0;
+      foreach (count[n]) count[n] = 0;
+      seq = 0;
+      write_ptr = 0;
+      swap_ptr = 0;
+      writes.delete();
+      swaps.delete();
+      expected.delete();
+      accepted.delete();
+      messages = 0;
+      decisions = 0;
+    endfunction
+
+    function void error(string text);
+      if (errors.size() < 20) errors.push_back(text);
+    endfunction
+
+    // Context for a sequence number, null when no model is valid
+    function kw_swap_point context_for(int unsigned s);
+      kw_swap_point found = null;
+      foreach (swaps[i]) if (swaps[i].seq <= s) found = swaps[i];
+      return found;
+    endfunction
+
+    function void apply_write(kw_live_write wr);
+      if (wr.is_cam) begin
+        cam_key[wr.index] = wr.key;
+        cam_valid[wr.index] = wr.valid;
+        if (wr.clear) for (int w = 0; w < StateWords; w++) state[wr.index][w] = 0;
+      end else begin
+        act_buy[wr.index] = wr.buy;
+        act_sell[wr.index] = wr.sell;
+        act_known[wr.index] = 1;
+      end
+    endfunction
+
+    function int lookup(bit [63:0] key);
+      for (int i = 0; i < Instruments; i++) if (cam_valid[i] && cam_key[i] == key) return i;
+      return -1;
+    endfunction
+
+    // Bring the live tables to the view of a lookup at edge k
+    function int lookup_at(bit [63:0] key, longint k, output int buy, output int sell);
+      int hit;
+      int hit_all;
+      int saved_buy;
+      int saved_sell;
+      while (write_ptr < writes.size() && writes[write_ptr].b_edge + 8 <= k) begin
+        apply_write(writes[write_ptr]);
+        write_ptr++;
+      end
+      hit = lookup(key);
+      // Writes in the free window must not change what this message sees
+      for (int j = write_ptr; j < writes.size() && writes[j].w_edge < k + 8; j++) begin
+        kw_live_write wr = writes[j];
+        if (wr.is_cam) begin
+          bit old_valid = cam_valid[wr.index];
+          bit [63:0] old_key = cam_key[wr.index];
+          cam_valid[wr.index] = wr.valid;
+          cam_key[wr.index] = wr.key;
+          hit_all = lookup(key);
+          cam_valid[wr.index] = old_valid;
+          cam_key[wr.index] = old_key;
+          if (hit_all != hit || (hit >= 0 && wr.index == hit))
+            error($sformatf("stimulus: CAM commit to %0d (w %0d, b %0d) inside the free window of a lookup at %0d",
+                            wr.index, wr.w_edge, wr.b_edge, k));
+        end else if (hit >= 0 && wr.index == hit) begin
+          error($sformatf("stimulus: INST_ACT write to %0d (w %0d, b %0d) inside the free window of a lookup at %0d",
+                          wr.index, wr.w_edge, wr.b_edge, k));
+        end
+      end
+      if (hit >= 0) begin
+        if (!act_known[hit]) error($sformatf("stimulus: INST_ACT[%0d] used before it was written", hit));
+        buy = act_buy[hit];
+        sell = act_sell[hit];
+      end
+      return hit;
+    endfunction
+
+    // True when a commit to the instrument lands between lookup and update
+    function bit update_discarded(int unsigned inst, longint k, longint e);
+      bit discard = 0;
+      for (int j = write_ptr; j < writes.size() && writes[j].w_edge < e + 8; j++) begin
+        kw_live_write wr = writes[j];
+        if (!wr.is_cam || wr.index != inst) continue;
+        if (wr.w_edge >= k + 8 && wr.b_edge + 8 <= e) discard = 1;
+        else if (wr.w_edge >= k + 8)
+          error($sformatf("stimulus: CAM commit to %0d (w %0d, b %0d) inside the free window of an update at %0d",
+                          inst, wr.w_edge, wr.b_edge, e));
+      end
+      return discard;
+    endfunction
+
+    // Byte of a frame as an unsigned number
+    static function int unsigned get16(byte unsigned b[], int unsigned at);
+      return {b[at], b[at+1]};
+    endfunction
+
+    // Process every frame transmitted in order
+    function void run(kw_frame frames[$]);
+      foreach (frames[i]) process_frame(frames[i]);
+    endfunction
+
+    function void process_frame(kw_frame fr);
+      byte unsigned b[];
+      int unsigned flen;
+      int unsigned h;
+      int unsigned ihl;
+      int unsigned u;
+      int unsigned udp_len;
+      int unsigned dport;
+      bit [31:0] dst;
+      bit [31:0] sum;
+      bit pass;
+      int unsigned p_len;
+      int unsigned q_len;
+      int unsigned cursor;
+      int unsigned accepted_here;
+      longint e_edge;
+      kw_expect frame_records[$];
+      kw_global g = fr.global_cfg;
+      bit fcs;
+
+      if (fr.beats_sent == 0) return;
+      flen = fr.data.bytes.size();
+      if (fr.beats_sent < fr.beats()) flen = fr.beats_sent * BeatBytes;
+      b = new[flen];
+      for (int i = 0; i < flen; i++) b[i] = fr.data.bytes[i];
+      e_edge = fr.beat_edge[fr.beats_sent-1];
+      fcs = fr.data.fcs && fr.beats_sent == fr.beats();
+      count[CNT_RX_FRAMES]++;
+      if (fcs) count[CNT_RX_FCS_ERRORS]++;
+
+      // Parse
+      pass = fr.beats_sent > 1;
+      h = 14;
+      if (pass && flen >= 14 && get16(b, 12) == 16'h8100) h = 18;
+      if (pass && (flen < h || get16(b, h - 2) != 16'h0800)) pass = 0;
+      if (pass && flen < h + 1) pass = 0;
+      if (pass) begin
+        ihl = b[h] & 8'h0F;
+        if ((b[h] >> 4) != 4 || ihl < 5) pass = 0;
+      end
+      if (pass) begin
+        u = h + 4 * ihl;
+        if (flen < u + 8) pass = 0;
+      end
+      if (pass) begin
+        sum = 0;
+        for (int i = 0; i < 2 * ihl; i++) sum += get16(b, h + 2 * i);
+        while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+        if (sum[15:0] != 16'hFFFF) pass = 0;
+        if ((get16(b, h + 6) & 16'h3FFF) != 0) pass = 0;
+        if (b[h+9] != 17) pass = 0;
+        dst = {b[h+16], b[h+17], b[h+18], b[h+19]};
+        dport = get16(b, u + 2);
+        udp_len = get16(b, u + 4);
+        if (udp_len < 8) pass = 0;
+      end
+      if (!pass) begin
+        count[CNT_RX_DISCARDED]++;
+        return;
+      end
+
+      // Filter
+      pass = 0;
+      for (int k = 0; k < Filters; k++)
+        if (g.filter_en[k] && (!g.filter_port_en[k] || g.filter_port[k] == dport) &&
+            (!g.filter_group_en[k] || g.filter_group[k] == dst))
+          pass = 1;
+      if (!pass) begin
+        count[CNT_RX_FILTERED]++;
+        return;
+      end
+      if (flen < u + udp_len) count[CNT_RX_TRUNCATED]++;
+
+      // Delineate
+      p_len = udp_len - 8;
+      q_len = flen - (u + 8);
+      if (q_len > p_len) q_len = p_len;
+      cursor = g.hdr_len;
+      accepted_here = 0;
+      while (1) begin
+        int field;
+        int m;
+        int unsigned present;
+        if (cursor >= p_len || cursor >= q_len) break;
+        if (accepted_here == MaxMessages) begin
+          count[CNT_MSG_REJECTED]++;
+          break;
+        end
+        if (cursor + MinMessage > q_len) begin
+          count[CNT_MSG_REJECTED]++;
+          break;
+        end
+        begin
+          int unsigned at = u + 8 + cursor + g.len_offset;
+          byte unsigned first = b[at];
+          // Offset 16 is never read, so a wide field at offset 15 takes 0 there
+          byte unsigned second = (g.len_offset < 15 && at + 1 < flen) ? b[at+1] : 8'd0;
+          field = g.len_wide ? (g.len_be ? {first, second} : {second, first}) : int'(first);
+        end
+        m = field + g.len_adjust;
+        if (m < int'(MinMessage)) begin
+          count[CNT_MSG_REJECTED]++;
+          break;
+        end
+        present = cursor + m;
+        if (present > p_len) present = p_len;
+        if (present > q_len) present = q_len;
+        present -= cursor;
+        count[CNT_MSG_ACCEPTED]++;
+        accepted_here++;
+        process_message(fr, b, u + 8 + cursor, m, present, frame_records);
+        cursor += m;
+      end
+
+      // Errored frame: suppress late outcomes and retract the early records
+      if (fcs) begin
+        kw_expect early[$];
+        foreach (frame_records[i]) begin
+          if (frame_records[i].due >= e_edge + 4) begin
+            count[CNT_DROP_FCS]++;
+          end else begin
+            early.push_back(frame_records[i]);
+          end
+        end
+        frame_records = early;
+        if (early.size() > 0) begin
+          kw_expect r = new();
+          bit [28:0] first = early[0].rec[63:35];
+          bit [28:0] last = early[$].rec[63:35];
+          r.rec = {fr.data.timestamp, first, 22'd0, 8'(last - first + 1), 2'd0, 1'b0, KIND_RETRACT};
+          r.due = e_edge + 4;
+          r.outcome_edge = e_edge;
+          r.frame_number = fr.number;
+          frame_records.push_back(r);
+          count[CNT_RETRACTS]++;
+        end
+      end
+      foreach (frame_records[i]) begin
+        kw_expect r = frame_records[i];
+        if (r.rec[1:0] == KIND_DECISION) count[CNT_DEC_PASS+r.rec[4:3]]++;
+        if (r.rec[1:0] == KIND_FLAGGED) count[CNT_FLAGGED_PASS]++;
+        expected.push_back(r);
+      end
+    endfunction
+
+    // Drop outcomes are kept as records with kind 3 until the FCS pass
+    function void process_message(kw_frame fr, byte unsigned b[], int unsigned base, int m, int unsigned present,
+                                  ref kw_expect frame_records[$]);
+      int unsigned s = seq;
+      kw_swap_point sp;
+      kw_ctx_cfg c;
+      int t;
+      longint end_edge;
+      longint accept_edge;
+      int unsigned tb;
+      kw_expect acc = new();
+      seq = (seq + 1) % (1 << SequenceWidth);
+      messages++;
+      end_edge = fr.beat_edge[(base + present - 1) / BeatBytes];
+      accept_edge = fr.beat_edge[(base + MinMessage - 1) / BeatBytes];
+      acc.accept_edge = accept_edge;
+      acc.first_edge = fr.beat_edge[base / BeatBytes];
+      acc.rec[63:35] = 29'(s);
+      accepted.push_back(acc);
+      sp = context_for(s);
+      if (sp == null) begin
+        drop(fr, CNT_DROP_NO_MODEL, end_edge, frame_records);
+        return;
+      end
+      c = sp.image.decode();
+      tb = b[base+fr.global_cfg.type_offset];
+      t = -1;
+      for (int i = Types - 1; i >= 0; i--) if (c.type_en[i] && c.type_code[i] == tb) t = i;
+      if (t < 0) begin
+        drop(fr, CNT_DROP_UNKNOWN, end_edge, frame_records);
+        return;
+      end
+      evaluate(fr, b, base, present, s, sp.ctx, c, t, end_edge, frame_records);
+    endfunction
+
+    function void drop(kw_frame fr, int unsigned counter, longint outcome_edge, ref kw_expect frame_records[$]);
+      // Drops wait for the FCS check like records, then count in their own counter
+      if (fr.data.fcs && fr.beats_sent == fr.beats() && outcome_edge + Latency >= fr.beat_edge[fr.beats_sent-1] + 4)
+        count[CNT_DROP_FCS]++;
+      else count[counter]++;
+    endfunction
+
+    static function bit [64:0] field_value(byte unsigned b[], int unsigned at, int unsigned len, bit be, bit sgn);
+      bit [63:0] raw = 0;
+      bit [64:0] v;
+      for (int i = 0; i < len; i++) begin
+        if (be) raw = (raw << 8) | 64'(b[at+i]);
+        else raw |= 64'(b[at+i]) << (8 * i);
+      end
+      v = {1'b0, raw};
+      if (sgn && raw[8*len-1]) for (int i = 8 * len; i < 65; i++) v[i] = 1'b1;
+      return v;
+    endfunction
+
+    function void evaluate(kw_frame fr, byte unsigned b[], int unsigned base, int unsigned present, int unsigned s,
+                           int unsigned ctx, kw_ctx_cfg c, int t, longint end_edge, ref kw_expect frame_records[$]);
+      bit delivered[Descs];
+      bit [64:0] value[Descs];
+      int unsigned beat_of[Descs];
+      int unsigned desc_end[Descs];
+      bit feat_present[Features];
+      int feat_value[Features];
+      int unsigned bin[Features];
+      int unsigned key_d = c.type_key[t];
+      int unsigned trig_d = c.type_trig[t];
+      bit key_ok;
+      bit trig_ok;
+      longint k_edge;
+      longint outcome_edge;
+      int inst;
+      int buy;
+      int sell;
+      int score;
+      kw_expect r;
+
+      // Field lanes
+      for (int d = 0; d < Descs; d++) begin
+        delivered[d] = 0;
+        desc_end[d] = c.desc_off[t][d] + c.desc_len[t][d] - 1;
+        beat_of[d] = (base + desc_end[d]) / BeatBytes;
+      end
+      for (int d = 0; d < Descs; d++) begin
+        int unsigned ahead = 0;
+        if (!c.desc_en[t][d] || desc_end[d] >= present) continue;
+        for (int o = 0; o < Descs; o++) begin
+          if (o == d || !c.desc_en[t][o] || desc_end[o] >= present || beat_of[o] != beat_of[d]) continue;
+          if (desc_end[o] < desc_end[d] || (desc_end[o] == desc_end[d] && o < d)) ahead++;
+        end
+        if (ahead < Cfg.field_lanes) begin
+          delivered[d] = 1;
+          value[d] = field_value(b, base + c.desc_off[t][d], c.desc_len[t][d], c.desc_be[t][d], c.desc_signed[t][d]);
+        end else begin
+          count[CNT_FIELD_OVERFLOW]++;
+          if (d == key_d || d == trig_d)
+            error($sformatf("stimulus: key or trigger of type %0d without a lane (seq %0d)", t, s));
+        end
+      end
+      key_ok = delivered[key_d];
+      trig_ok = delivered[trig_d];
+
+      // Feature lanes
+      for (int f = 0; f < Features; f++) begin
+        int unsigned d = c.feat_desc[f];
+        feat_present[f] = c.feat_en[f] && delivered[d] && desc_end[d] <= desc_end[trig_d] &&
+            (!c.feat_state[f] || desc_end[d] >= desc_end[key_d]);
+      end
+      for (int f = 0; f < Features; f++) begin
+        int unsigned ahead = 0;
+        if (!feat_present[f]) continue;
+        for (int g = 0; g < f; g++) if (feat_present[g] && beat_of[c.feat_desc[g]] == beat_of[c.feat_desc[f]]) ahead++;
+        if (ahead >= Cfg.feature_lanes) count[CNT_FEATURE_OVERFLOW]++;
+      end
+      begin
+        bit keep[Features];
+        for (int f = 0; f < Features; f++) begin
+          int unsigned ahead = 0;
+          for (int g = 0; g < f; g++) if (feat_present[g] && beat_of[c.feat_desc[g]] == beat_of[c.feat_desc[f]]) ahead++;
+          keep[f] = feat_present[f] && ahead < Cfg.feature_lanes;
+        end
+        feat_present = keep;
+      end
+
+      // Outcome beat
+      outcome_edge = trig_ok ? fr.beat_edge[beat_of[trig_d]] : end_edge;
+      if (!key_ok) begin
+        drop(fr, CNT_DROP_NO_KEY, end_edge, frame_records);
+        return;
+      end
+      k_edge = fr.beat_edge[beat_of[key_d]];
+      inst = lookup_at(value[key_d][63:0], k_edge, buy, sell);
+      if (inst < 0) begin
+        drop(fr, CNT_DROP_CAM_MISS, outcome_edge, frame_records);
+        return;
+      end
+
+      // Features, bins and trees
+      for (int f = 0; f < Features; f++) begin
+        bit signed [66:0] x;
+        bit signed [66:0] sv;
+        if (!feat_present[f]) continue;
+        x = {{2{value[c.feat_desc[f]][64]}}, value[c.feat_desc[f]]};
+        sv = c.feat_state[f] ? {{3{state[inst][c.feat_word[f]][63]}}, state[inst][c.feat_word[f]]} : '0;
+        x = x - sv - 67'(signed'(c.feat_offset[f]));
+        x = x >>> c.feat_shift[f];
+        if (x > 67'sd32767) feat_value[f] = 32767;
+        else if (x < -67'sd32768) feat_value[f] = -32768;
+        else feat_value[f] = int'(x);
+        bin[f] = 0;
+        foreach (c.thresholds[f][j]) if (c.thresholds[f][j] <= feat_value[f]) bin[f]++;
+      end
+      score = c.bias;
+      for (int tr = 0; tr < Cfg.trees; tr++) begin
+        int unsigned n = 0;
+        for (int step = 0; step < Cfg.depth; step++) begin
+          int unsigned f = c.node_feat[tr][n];
+          bit right = feat_present[f] ? (bin[f] > c.node_rank[tr][n]) : c.node_right[tr][n];
+          n = 2 * n + 1 + int'(right);
+        end
+        score += c.leaf[tr][n-TreeNodes];
+      end
+      if (score > (1 << 21) - 1) score = (1 << 21) - 1;
+      if (score < -(1 << 21)) score = -(1 << 21);
+
+      // State update at message end
+      if (!update_discarded(inst, k_edge, end_edge)) begin
+        bit [63:0] next[StateWords];
+        for (int w = 0; w < StateWords; w++) begin
+          int unsigned op = c.upd_op[t][w];
+          int unsigned d = c.upd_desc[t][w];
+          bit [63:0] v = value[d][63:0];
+          next[w] = state[inst][w];
+          case (op)
+            1: if (delivered[d]) next[w] = v;
+            2: if (delivered[d]) next[w] = state[inst][w] + v;
+            3: if (delivered[d]) next[w] = state[inst][w] - v;
+            4: next[w] = state[inst][w] + 1;
+            5: next[w] = 0;
+            default: ;
+          endcase
+        end
+        for (int w = 0; w < StateWords; w++) state[inst][w] = next[w];
+      end
+
+      // Record
+      r = new();
+      r.outcome_edge = outcome_edge;
+      r.due = outcome_edge + Latency;
+      r.frame_number = fr.number;
+      if (trig_ok) begin
+        bit [1:0] action = (score >= buy) ? ACTION_BUY : (score <= sell) ? ACTION_SELL : ACTION_PASS;
+        r.rec = {fr.data.timestamp, 29'(s), 22'(score), 8'(inst), action, 1'(ctx), KIND_DECISION};
+        decisions++;
+      end else begin
+        r.rec = {fr.data.timestamp, 29'(s), 22'd0, 8'(inst), 2'd0, 1'(ctx), KIND_FLAGGED};
+      end
+      if (trace > 0) begin
+        trace--;
+        $display("[model] seq %0d type %0d inst %0d score %0d due %0d", s, t, inst, score, r.due);
+      end
+      frame_records.push_back(r);
+    endfunction
+  endclass
+
+  // Stream driver, advanced once per clock edge
+  class kw_stream_driver;
+    kw_frame queue[$];
+    kw_frame sent[$];
+    kw_frame current;
+    int unsigned beat;
+    int unsigned gap_left;
+    bit loaded;
+    kw_global global_now;
+    kw_rng rng;
+    kw_action fired[$];
+    longint beats_total;
+    int unsigned frames_total;
+
+    bit valid;
+    bit [127:0] data;
+    bit [15:0] keep;
+    bit last;
+    bit [63:0] user;
+
+    function new(kw_rng rng);
+      this.rng = rng;
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0 && current == null;
+    endfunction
+
+    // Forget the frame in progress, for a reset
+    function void abandon();
+      if (current != null && beat > 0) current = null;
+      valid = 0;
+      loaded = 0;
+    endfunction
+
+    function void tick(longint edge_now, bit ready);
+      if (valid && ready) begin
+        current.beat_edge[beat] = edge_now;
+        current.beats_sent = beat + 1;
+        if (beat == 0) begin
+          current.global_cfg = global_now;
+          current.number = frames_total;
+          frames_total++;
+          sent.push_back(current);
+        end
+        foreach (current.data.actions[i]) if (current.data.actions[i].beat == beat) fired.push_back(current.data.actions[i]);
+        beats_total++;
+        if (last) begin
+          current = null;
+          loaded = 0;
+        end else beat++;
+      end
+      if (current == null && queue.size() > 0) begin
+        current = queue.pop_front();
+        beat = 0;
+        gap_left = current.data.gap;
+        loaded = 1;
+      end
+      valid = 0;
+      if (current == null) return;
+      if (gap_left > 0) begin
+        gap_left--;
+        return;
+      end
+      if (beat == 0 && edge_now + 1 < current.earliest) return;
+      valid = 1;
+      data = '0;
+      keep = '0;
+      for (int i = 0; i < BeatBytes; i++) begin
+        int unsigned at = BeatBytes * beat + i;
+        if (at < current.data.bytes.size()) begin
+          data[8*i+:8] = current.data.bytes[at];
+          keep[i] = 1;
+        end else data[8*i+:8] = 8'(rng.next());
+      end
+      last = (beat + 1 == current.beats());
+      user = rng.next();
+      if (beat == 0) user = current.data.timestamp;
+      if (last) user[0] = current.data.fcs;
+    endfunction
+  endclass
+
+  // AXI4-Lite request
+  class kw_axil_req;
+    bit write;
+    bit [17:0] addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit [1:0] resp;
+    bit [31:0] rdata;
+    bit done;
+    longint w_edge;
+    longint b_edge;
+    longint a_edge;
+    longint issued;
+  endclass
+
+  // AXI4-Lite master with one write and one read in flight, advanced once per clock edge
+  class kw_axil_driver;
+    kw_axil_req wq[$];
+    kw_axil_req rq[$];
+    kw_axil_req wcur;
+    kw_axil_req rcur;
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    string error;
+
+    bit awvalid;
+    bit [17:0] awaddr;
+    bit wvalid;
+    bit [31:0] wdata;
+    bit [3:0] wstrb;
+    bit arvalid;
+    bit [17:0] araddr;
+    bit bready = 1;
+    bit rready = 1;
+
+    function void abandon();
+      wcur = null;
+      rcur = null;
+      wq.delete();
+      rq.delete();
+      awvalid = 0;
+      wvalid = 0;
+      arvalid = 0;
+    endfunction
+
+    function void tick(longint edge_now, bit awready, bit wready, bit bvalid, bit [1:0] bresp, bit arready,
+                       bit rvalid, bit [31:0] rdata, bit [1:0] rresp);
+      if (wcur != null) begin
+        if (awvalid && awready) begin
+          aw_done = 1;
+          wcur.a_edge = edge_now;
+        end
+        if (wvalid && wready) begin
+          w_done = 1;
+          wcur.w_edge = edge_now;
+        end
+        if (bvalid && bready) begin
+          if (!(aw_done && w_done)) error = "write response before address and data";
+          wcur.resp = bresp;
+          wcur.b_edge = edge_now;
+          wcur.done = 1;
+          wcur = null;
+        end
+      end else if (bvalid) error = "write response without a write";
+      if (rcur != null) begin
+        if (arvalid && arready) begin
+          ar_done = 1;
+          rcur.a_edge = edge_now;
+        end
+        if (rvalid && rready) begin
+          if (!ar_done) error = "read data before address";
+          rcur.resp = rresp;
+          rcur.rdata = rdata;
+          rcur.b_edge = edge_now;
+          rcur.done = 1;
+          rcur = null;
+        end
+      end else if (rvalid) error = "read data without a read";
+      if (wcur == null && wq.size() > 0) begin
+        wcur = wq.pop_front();
+        wcur.issued = edge_now;
+        aw_done = 0;
+        w_done = 0;
+      end
+      if (rcur == null && rq.size() > 0) begin
+        rcur = rq.pop_front();
+        rcur.issued = edge_now;
+        ar_done = 0;
+      end
+      awvalid = wcur != null && !aw_done;
+      wvalid = wcur != null && !w_done;
+      if (wcur != null) begin
+        awaddr = wcur.addr;
+        wdata = wcur.data;
+        wstrb = wcur.strb;
+      end
+      arvalid = rcur != null && !ar_done;
+      if (rcur != null) araddr = rcur.addr;
+    endfunction
+  endclass
+
+  // Record monitor
+  class kw_monitor;
+    kw_expect dec[$];
+    kw_expect log[$];
+
+    function void sample(longint edge_now, bit dec_valid, bit [127:0] dec_data, bit log_valid, bit log_ready,
+                         bit [127:0] log_data);
+      if (dec_valid) begin
+        kw_expect r = new();
+        r.rec = dec_data;
+        r.due = edge_now;
+        dec.push_back(r);
+      end
+      if (log_valid && log_ready) begin
+        kw_expect r = new();
+        r.rec = log_data;
+        r.due = edge_now;
+        log.push_back(r);
+      end
+    endfunction
+  endclass
+
+  function automatic string rec_text(bit [127:0] r);
+    int score = int'(signed'(r[34:13]));
+    return $sformatf("ts %h seq %0d score %0d inst %0d action %0d ctx %0d kind %0d", r[127:64], r[63:35],
+                     score, r[12:5], r[4:3], r[2], r[1:0]);
+  endfunction
+
+  // Scoreboard: records, latency, log copy
+  class kw_scoreboard;
+    string errors[$];
+    longint lat_min;
+    longint lat_max;
+    int unsigned checked;
+    int unsigned log_dropped;
+
+    function void error(string text);
+      if (errors.size() < 20) errors.push_back(text);
+      if (errors.size() <= 10) $display("[scoreboard] %s", text);
+    endfunction
+
+    // Observed records must equal the expected ones, field by field and edge by edge
+    function void compare(kw_expect exp[$], kw_expect obs[$], longint cutoff = -1);
+      int unsigned n_exp = 0;
+      int unsigned n_obs = 0;
+      lat_min = 1 << 30;
+      lat_max = -1;
+      foreach (exp[i]) if (cutoff < 0 || exp[i].due < cutoff) n_exp++;
+      foreach (obs[i]) if (cutoff < 0 || obs[i].due < cutoff) n_obs++;
+      for (int i = 0; i < n_exp && i < n_obs; i++) begin
+        kw_expect e = exp[i];
+        kw_expect o = obs[i];
+        if (e.rec != o.rec) begin
+          error($sformatf("record %0d differs at edge %0d\n  expected %s (due %0d)\n  observed %s", i, o.due,
+                          rec_text(e.rec), e.due, rec_text(o.rec)));
+          if (e.rec[63:35] != o.rec[63:35] || e.rec[1:0] != o.rec[1:0]) break;
+          continue;
+        end
+        if (e.rec[1:0] != KIND_RETRACT) begin
+          longint l = o.due - e.outcome_edge;
+          if (l < lat_min) lat_min = l;
+          if (l > lat_max) lat_max = l;
+        end
+        if (e.due != o.due)
+          error($sformatf("record %0d (seq %0d kind %0d) at edge %0d, due at %0d", i, o.rec[63:35], o.rec[1:0],
+                          o.due, e.due));
+        checked++;
+      end
+      if (n_exp != n_obs) begin
+        error($sformatf("%0d records expected, %0d observed", n_exp, n_obs));
+        if (n_obs > n_exp) error($sformatf("first extra record: %s at %0d", rec_text(obs[n_exp].rec), obs[n_exp].due));
+        else error($sformatf("first missing record: %s due %0d", rec_text(exp[n_obs].rec), exp[n_obs].due));
+      end
+    endfunction
+
+    // The log is the record stream less copies dropped while its FIFO held 16 entries; a pop at the
+    // same edge does not make room
+    function void compare_log(kw_expect dec[$], kw_expect log[$], int unsigned depth);
+      int unsigned li = 0;
+      int unsigned pushed = 0;
+      int unsigned popped_before = 0;
+      log_dropped = 0;
+      foreach (dec[i]) begin
+        int unsigned occupancy;
+        while (popped_before < log.size() && log[popped_before].due < dec[i].due) popped_before++;
+        occupancy = pushed - popped_before;
+        if (li < log.size() && log[li].rec == dec[i].rec && log[li].due > dec[i].due) begin
+          if (occupancy >= depth)
+            error($sformatf("log copy of seq %0d kept at edge %0d with %0d entries held", dec[i].rec[63:35],
+                            dec[i].due, occupancy));
+          li++;
+          pushed++;
+        end else begin
+          log_dropped++;
+          if (occupancy < depth)
+            error($sformatf("log copy of seq %0d dropped at edge %0d with %0d entries held", dec[i].rec[63:35],
+                            dec[i].due, occupancy));
+        end
+      end
+      if (li != log.size()) error($sformatf("log has %0d transfers, %0d match records", log.size(), li));
+    endfunction
+  endclass
+
+endpackage

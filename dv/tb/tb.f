@@ -1,0 +1,3 @@
+dv/tb/kw_tb_pkg.sv
+dv/tb/tb_top.sv
+dv/tb/kw_dpi.c

@@ -42,8 +42,15 @@ def read_test_list():
 
 
 def unit_tests():
+    # A file named known_issue beside tb.f marks a unit testbench that is expected to fail
     return [
-        {"kind": "unit", "name": path.parent.name, "seed": 1, "known_issue": False, "plusargs": []}
+        {
+            "kind": "unit",
+            "name": path.parent.name,
+            "seed": 1,
+            "known_issue": (path.parent / "known_issue").exists(),
+            "plusargs": [],
+        }
         for path in sorted(UNIT_ROOT.glob("*/tb.f"))
     ]
 
@@ -165,25 +172,23 @@ def main():
         say(f"test: FAILED, {TEST_LIST} lists no test")
         return 1
 
-    # Build the testbenches
+    # Build the testbenches side by side, because Verilator converts on one thread
     results = {}
     runnable = []
+    targets = []
     if any(t["kind"] == "top" for t in chosen):
-        say("test: building the top-level testbench")
-        built = make("sim", build_dir)
-        for test in chosen:
-            if test["kind"] == "top":
-                if built:
-                    runnable.append(test)
-                else:
-                    results[id(test)] = (False, "top-level testbench did not build", 0.0)
+        targets.append("sim")
+    targets += [f"unit-{t['name']}" for t in chosen if t["kind"] == "unit"]
+    say(f"test: building {', '.join(targets)}")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets))) as pool:
+        built = dict(zip(targets, pool.map(lambda target: make(target, build_dir), targets)))
     for test in chosen:
-        if test["kind"] == "unit":
-            say(f"test: building unit testbench tb_{test['name']}")
-            if make(f"unit-{test['name']}", build_dir):
-                runnable.append(test)
-            else:
-                results[id(test)] = (False, f"tb_{test['name']} did not build", 0.0)
+        target = "sim" if test["kind"] == "top" else f"unit-{test['name']}"
+        if built[target]:
+            runnable.append(test)
+        else:
+            what = "top-level testbench" if test["kind"] == "top" else f"tb_{test['name']}"
+            results[id(test)] = (False, f"{what} did not build", 0.0)
 
     # Run them in parallel
     total = len(chosen)

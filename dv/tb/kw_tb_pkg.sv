@@ -1093,7 +1093,9 @@ package kw_tb_pkg;
         return;
       end
       k_edge = fr.beat_edge[beat_of[key_d]];
-      inst = lookup_at(value[key_d][63:0], k_edge, buy, sell);
+      // The key is zero-extended whatever the descriptor's sign flag says
+      inst = lookup_at(field_value(b, base + c.desc_off[t][key_d], c.desc_len[t][key_d], c.desc_be[t][key_d], 1'b0)
+                       [63:0], k_edge, buy, sell);
       if (inst < 0) begin
         drop(fr, CNT_DROP_CAM_MISS, outcome_edge, frame_records);
         return;

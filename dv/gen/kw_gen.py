@@ -882,6 +882,8 @@ def gen_registers(rng):
 
 TESTS = {
     "smoke": gen_smoke,
+    # The model self-check reads no stimulus, but the runner always generates one
+    "model_selfcheck": gen_smoke,
     "registers": gen_registers,
     "random": gen_random,
     "latency_sweep": gen_sweep,

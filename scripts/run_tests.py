@@ -87,7 +87,8 @@ def run_top(test, build_dir, timeout):
 
     # Generate the feed and the frames
     code, text = run_logged(
-        [sys.executable, str(GENERATOR), "--test", name, "--seed", str(seed), "--out", str(out)],
+        [sys.executable, str(GENERATOR), "--test", name, "--seed", str(seed), "--out", str(out),
+         *test["plusargs"]],
         out / "gen.log",
         timeout,
     )

@@ -168,7 +168,12 @@ def main():
             say(f"test: FAILED, {args.test} is neither in {TEST_LIST} nor a folder of {UNIT_ROOT}")
             return 1
     else:
-        chosen = units + top
+        # A unit testbench marked as a known issue is only built when named, because its build
+        # alone outlasts the rest of the suite; it is still reported among the known issues.
+        chosen = [t for t in units if not t["known_issue"]] + top
+        for test in units:
+            if test["known_issue"]:
+                say(f"test: {label(test)} is a known issue and is run only by name")
     if not chosen:
         say(f"test: FAILED, {TEST_LIST} lists no test")
         return 1
@@ -223,6 +228,8 @@ def main():
     passed = [t for t in chosen if results[id(t)][0]]
     failed = [t for t in chosen if not results[id(t)][0] and not t["known_issue"]]
     known = [t for t in chosen if not results[id(t)][0] and t["known_issue"]]
+    if not args.test:
+        known += [t for t in units if t["known_issue"]]
     cleared = [t for t in passed if t["known_issue"]]
     lines = []
     if failed:

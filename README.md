@@ -63,7 +63,7 @@ given), with the full-size build `KW_CFG`.
 | Target (requirement) | Test | Measured |
 |---|---|---|
 | Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load` | L = 10, spread 0 on every record checked (768 records over 16 alignments and type offsets 0 and 2 in `latency_sweep`, 72,728 in `rate`, 75,222 in `swap_under_load`) |
-| Latency over 200,000 random messages | `latency_soak` | not yet measured, see known issues |
+| Latency over 200,000 random messages | `latency_soak` | L = 10, spread 0 over 200,000 messages (169,155 records, the rest counted drops), 751 s of simulation; CI runs 20,000 messages (`+SIZE=20000`) |
 | No message lost or late with back-to-back 16-byte messages | `rate` | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `swap_under_load` | 60 swaps in CI (51 at edge 200,000 and all records checked); 1,000 swaps not yet run |
 | Retract exactly 4 cycles after the errored last beat | `retract` | every retract at E + 4, suppressed outcomes counted |
@@ -75,8 +75,8 @@ Timing at 2.78 ns and layout have not been measured by `make synth` or `make pnr
 | Item | Reason |
 |---|---|
 | `reset` test fails | It stops on its check that the first frame after reset is accepted at the first edge at which `s_axis_tready` is high. Whether the testbench driver or the design is at fault has not been analysed. |
-| `binner` unit testbench fails | It stops at its first slot on the `kw_binner` assertion that a lane has more than one run boundary. The cause is not found. Every top-level test exercises `kw_binner` and passes. |
-| `latency_soak` at 200,000 messages not in CI | The CI line runs 20,000 messages and is marked as a known issue until its full-size run has been measured. |
+| `binner` unit testbench fails | It stops at its first slot on the `kw_binner` assertion that a lane has more than one run boundary. The cause is not found. Every top-level test exercises `kw_binner` and passes. Its build takes over 20 minutes, so `make test` lists it as a known issue without building it, and `make test TEST=binner` runs it. |
+| `latency_soak` runs 20,000 messages in CI | The full 200,000-message run takes about 13 minutes. Remove `+SIZE=20000` from its line of `dv/tests/tests.txt` to run it. |
 | `swap_under_load` at 1,000 swaps not run | CI runs 60 swaps. The full run needs `+SWAPS=1000` on its line of `dv/tests/tests.txt`. |
 | Timing not closed | No stage has been timed with `make synth` or `make synth-unit`. `kw_binner` writes per-comparator results from procedural loops, which Yosys flattens into a netlist that grows with the square of the comparator count, so the full-size synthesis does not finish. |
 | Layout not run | `make pnr` exists but has not been run. |

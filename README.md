@@ -82,4 +82,4 @@ Timing at 2.78 ns and layout have not been measured by `make synth` or `make pnr
 | Layout not run | `make pnr` exists but has not been run. |
 | `make elab` checks the layout build | At the shipped size Yosys needs more than 7 GB for elaboration. `make elab ELAB_BUILD=KW_CFG` runs the full size on a larger machine. |
 | No coverage, proof or mutant runs | The `coverage`, `formal` and `mutants` targets are not written yet. |
-| CI takes longer than ten minutes | The full-size Verilator build takes about 12 minutes on 8 cores, and the unit testbench builds run beside it. |
+| CI takes longer than ten minutes | `.ci/run` took 1,244 s on 8 cores, most of it the full-size Verilator build (about 13 minutes). |

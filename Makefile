@@ -14,8 +14,10 @@ FILE_LIST := rtl/kw_top.f
 WAIVERS := rtl/kw_lint.vlt
 RTL_DEPS := $(FILE_LIST) $(WAIVERS) $(wildcard rtl/*.sv rtl/*.svh)
 
-# Simulation builds
-SIM_DIR := $(BUILD_DIR)/sim
+# Simulation builds. SIM_BUILD picks the configuration of the top-level testbench; a reduced
+# build gets a folder of its own.
+SIM_BUILD ?= KW_CFG
+SIM_DIR := $(BUILD_DIR)/sim$(if $(filter-out KW_CFG,$(SIM_BUILD)),_$(SIM_BUILD))
 SIM_BIN := $(SIM_DIR)/Vtb_top
 TB_LIST := dv/tb/tb.f
 TB_DEPS := $(wildcard dv/tb/* sw/*.h)
@@ -71,9 +73,9 @@ sim: $(SIM_BIN)
 $(SIM_BIN): $(RTL_DEPS) $(TB_DEPS)
 	@test -f $(TB_LIST) || { echo "sim: $(TB_LIST) is missing, the top-level testbench cannot be built"; exit 1; }
 	@mkdir -p $(SIM_DIR)
-	@echo "sim: building tb_top with Verilator, log in $(SIM_DIR)/build.log"
+	@echo "sim: building tb_top at $(SIM_BUILD) with Verilator, log in $(SIM_DIR)/build.log"
 	@start=$$(date +%s); \
-	if verilator $(VERILATOR_SIM_FLAGS) --top-module tb_top -Mdir $(SIM_DIR) -o Vtb_top \
+	if verilator $(VERILATOR_SIM_FLAGS) +define+KW_BUILD=$(SIM_BUILD) --top-module tb_top -Mdir $(SIM_DIR) -o Vtb_top \
 		$(WAIVERS) -f $(FILE_LIST) -f $(TB_LIST) $(call c_sources,$(TB_LIST)) >$(SIM_DIR)/build.log 2>&1; then \
 		echo "sim: built in $$(( $$(date +%s) - start )) s, $$(grep -c '^%Warning' $(SIM_DIR)/build.log || true) warnings"; \
 	else \
@@ -97,7 +99,7 @@ $(BUILD_DIR)/unit/%/Vtb_%: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
 	fi
 
 test:
-	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(NPROC) \
+	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --sim-bin $(SIM_BIN) --jobs $(NPROC) \
 		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
 # Synthesis of the full design, or of one unit with UNIT=

@@ -65,6 +65,9 @@ hierarchy -top $module
 flatten
 yosys rename $module $unit
 yosys proc
+bwmuxmap
+bmuxmap
+demuxmap
 opt_clean
 write_verilog -noattr $output
 puts "extract: $unit written to $output"

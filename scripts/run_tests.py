@@ -80,7 +80,7 @@ def last_failure(text):
     return ""
 
 
-def run_top(test, build_dir, timeout):
+def run_top(test, build_dir, timeout, sim_bin):
     name, seed = test["name"], test["seed"]
     out = build_dir / "tests" / f"{name}_{seed}"
     out.mkdir(parents=True, exist_ok=True)
@@ -97,7 +97,7 @@ def run_top(test, build_dir, timeout):
 
     # Simulate
     command = [
-        str(build_dir / "sim" / "Vtb_top"),
+        str(sim_bin),
         f"+TEST={name}",
         f"+SEED={seed}",
         f"+FEED={out / 'feed.txt'}",
@@ -132,12 +132,14 @@ def run_unit(test, build_dir, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the unit and top-level tests.")
     parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--sim-bin", help="top-level testbench binary (default BUILD_DIR/sim/Vtb_top)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--test", help="top-level test name or unit testbench folder")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
     args = parser.parse_args()
     build_dir = Path(args.build_dir)
+    sim_bin = Path(args.sim_bin) if args.sim_bin else build_dir / "sim" / "Vtb_top"
 
     # Refuse to run without the verification files
     missing = [str(path) for path in (TEST_LIST, GENERATOR, Path("dv/tb/tb.f")) if not path.exists()]
@@ -206,9 +208,11 @@ def main():
 
     def run(test):
         start = time.monotonic()
-        runner = run_top if test["kind"] == "top" else run_unit
         try:
-            passed, reason = runner(test, build_dir, args.timeout)
+            if test["kind"] == "top":
+                passed, reason = run_top(test, build_dir, args.timeout, sim_bin)
+            else:
+                passed, reason = run_unit(test, build_dir, args.timeout)
         except OSError as error:
             passed, reason = False, str(error)
         return test, passed, reason, time.monotonic() - start

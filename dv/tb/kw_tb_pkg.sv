@@ -3,7 +3,11 @@
 package kw_tb_pkg;
   import kw_pkg::*;
 
-  localparam kw_cfg_t Cfg = KW_CFG;
+`ifndef KW_BUILD
+`define KW_BUILD KW_CFG
+`endif
+
+  localparam kw_cfg_t Cfg = `KW_BUILD;
   localparam int unsigned Latency = Cfg.latency;
   localparam int unsigned Instruments = 256;
   localparam int unsigned StateWords = 8;

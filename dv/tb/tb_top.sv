@@ -41,7 +41,7 @@ module tb_top;
   logic                      irq;
 
   kw_top #(
-      .CFG(KW_CFG)
+      .CFG(Cfg)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -508,7 +508,7 @@ module tb_top;
     foreach (model.errors[i]) $display("[model] %s", model.errors[i]);
     if (model.errors.size() > 0) fail({"model: ", model.errors[0]});
     board.compare(model.expected, monitor.dec);
-    board.compare_log(monitor.dec, monitor.log, KW_CFG.log_depth);
+    board.compare_log(monitor.dec, monitor.log, Cfg.log_depth);
     expect_count = model.count;
     expect_count[CNT_SWAPS] = swap_count;
     expect_count[CNT_LOG_DROPS] = board.log_dropped;
@@ -593,9 +593,9 @@ module tb_top;
 
     // Reset values and read-only words
     expect_reg(REG_ID, 0, kw_reg_addr(REG_ID_VALUE, 0), "ID");
-    expect_reg(REG_BUILD0, 0, {8'(KW_CFG.latency), 8'(KW_CFG.features), 4'd0, 4'(KW_CFG.depth), 8'(KW_CFG.trees)},
+    expect_reg(REG_BUILD0, 0, {8'(Cfg.latency), 8'(Cfg.features), 4'd0, 4'(Cfg.depth), 8'(Cfg.trees)},
                "BUILD0");
-    expect_reg(REG_BUILD1, 0, {16'(KW_CFG.instruments), 16'(KW_CFG.comparators)}, "BUILD1");
+    expect_reg(REG_BUILD1, 0, {16'(Cfg.instruments), 16'(Cfg.comparators)}, "BUILD1");
     expect_reg(REG_IRQ_STATUS, 0, 0, "IRQ_STATUS reset");
     expect_reg(REG_IRQ_ENABLE, 0, 0, "IRQ_ENABLE reset");
     expect_reg(REG_FRAME_HDR, 0, 0, "FRAME_HDR reset");

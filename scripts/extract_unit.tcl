@@ -65,6 +65,8 @@ hierarchy -top $module
 flatten
 yosys rename $module $unit
 yosys proc
+
+# Lower the mux cells that the flow's Verilog reader does not know
 bwmuxmap
 bmuxmap
 demuxmap

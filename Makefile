@@ -43,7 +43,7 @@ export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feat
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 
-.PHONY: help ci lint elab test sim synth synth-unit pnr clean
+.PHONY: help ci lint elab test targets sim synth synth-unit pnr clean
 
 help:
 	@echo "make ci                  lint, elab and test, as CI runs them"
@@ -51,6 +51,7 @@ help:
 	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
+	@echo "make targets             the four targets at full length on the shipped build (not in CI)"
 	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
@@ -101,6 +102,11 @@ $(BUILD_DIR)/unit/%/Vtb_%: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
 test:
 	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --sim-bin $(SIM_BIN) --jobs $(NPROC) \
 		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+
+# The targets at their full figures, outside CI
+targets:
+	@$(PYTHON) scripts/run_tests.py --list dv/tests/targets.txt --report --build-dir $(BUILD_DIR) \
+		--sim-bin $(SIM_BIN) --jobs $(NPROC) --timeout 14400
 
 # Synthesis of the full design, or of one unit with UNIT=
 synth:

@@ -20,15 +20,15 @@ def say(text):
     print(text, flush=True)
 
 
-def read_test_list():
+def read_test_list(test_list):
     tests = []
-    for number, line in enumerate(TEST_LIST.read_text().splitlines(), 1):
+    for number, line in enumerate(test_list.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
         fields = line.split()
         if len(fields) < 3 or not fields[1].isdigit() or fields[2] not in ("0", "1"):
-            raise ValueError(f"{TEST_LIST}:{number}: expected '<name> <seed> <0|1> [plusargs]'")
+            raise ValueError(f"{test_list}:{number}: expected '<name> <seed> <0|1> [plusargs]'")
         tests.append(
             {
                 "kind": "top",
@@ -82,7 +82,7 @@ def last_failure(text):
 
 def run_top(test, build_dir, timeout, sim_bin):
     name, seed = test["name"], test["seed"]
-    out = build_dir / "tests" / f"{name}_{seed}"
+    out = build_dir / test["folder"] / f"{name}_{seed}"
     out.mkdir(parents=True, exist_ok=True)
 
     # Generate the feed and the frames
@@ -136,22 +136,30 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--test", help="top-level test name or unit testbench folder")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--list", type=Path, default=TEST_LIST,
+                        help="test list; a list other than the default runs no unit testbench")
+    parser.add_argument("--report", action="store_true",
+                        help="print each test's measured figures from its log at the end")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
     args = parser.parse_args()
     build_dir = Path(args.build_dir)
     sim_bin = Path(args.sim_bin) if args.sim_bin else build_dir / "sim" / "Vtb_top"
 
     # Refuse to run without the verification files
-    missing = [str(path) for path in (TEST_LIST, GENERATOR, Path("dv/tb/tb.f")) if not path.exists()]
+    missing = [str(path) for path in (args.list, GENERATOR, Path("dv/tb/tb.f")) if not path.exists()]
     if missing:
         say(f"test: FAILED, missing {', '.join(missing)}; the tests cannot run")
         return 1
     try:
-        top = read_test_list()
+        top = read_test_list(args.list)
     except ValueError as error:
         say(f"test: FAILED, {error}")
         return 1
-    units = unit_tests()
+    units = unit_tests() if args.list == TEST_LIST else []
+    # Runs of another list keep their outputs apart, named after the list
+    folder = "tests" if args.list == TEST_LIST else args.list.stem
+    for test in top:
+        test["folder"] = folder
 
     # Select the tests
     if args.test:
@@ -162,12 +170,12 @@ def main():
                 seeded = [dict(chosen[0], seed=args.seed)]
             elif not seeded:
                 seeded = [
-                    {"kind": "top", "name": args.test, "seed": args.seed, "known_issue": False,
+                    {"kind": "top", "name": args.test, "seed": args.seed, "known_issue": False, "folder": folder,
                      "plusargs": []}
                 ]
             chosen = seeded
         if not chosen:
-            say(f"test: FAILED, {args.test} is neither in {TEST_LIST} nor a folder of {UNIT_ROOT}")
+            say(f"test: FAILED, {args.test} is neither in {args.list} nor a folder of {UNIT_ROOT}")
             return 1
     else:
         # A unit testbench marked as a known issue is only built when named, because its build
@@ -177,7 +185,7 @@ def main():
             if test["known_issue"]:
                 say(f"test: {label(test)} is a known issue and is run only by name")
     if not chosen:
-        say(f"test: FAILED, {TEST_LIST} lists no test")
+        say(f"test: FAILED, {args.list} lists no test")
         return 1
 
     # Build the testbenches side by side, because Verilator converts on one thread
@@ -243,11 +251,32 @@ def main():
     if cleared:
         lines.append("known issues now passing: " + ", ".join(label(t) for t in cleared))
     lines.append(f"{len(passed)} passed, {len(failed)} failed")
-    (build_dir / "tests").mkdir(parents=True, exist_ok=True)
-    (build_dir / "tests" / "summary.txt").write_text("\n".join(lines) + "\n")
+    (build_dir / folder).mkdir(parents=True, exist_ok=True)
+    (build_dir / folder / "summary.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         say(line)
+    if args.report:
+        report(chosen, build_dir, results)
     return 1 if failed else 0
+
+
+FIGURE = re.compile(r"^\[tb\] (?!test ).*(latency L|records checked|swaps done|retract|messages)")
+
+
+def report(chosen, build_dir, results):
+    # Print what each top-level test measured, as its log states it
+    for test in chosen:
+        if test["kind"] != "top":
+            continue
+        verdict = "PASS" if results[id(test)][0] else "FAIL"
+        say(f"{label(test)} {' '.join(test['plusargs'])}: {verdict} in {results[id(test)][2]:.0f} s")
+        log = build_dir / test["folder"] / f"{test['name']}_{test['seed']}" / "sim.log"
+        lines = [line for line in log.read_text(errors="replace").splitlines() if FIGURE.match(line)] \
+            if log.exists() else []
+        if not lines:
+            say("  no figure in the log")
+        for line in lines[-6:]:
+            say(f"  {line}")
 
 
 def label(test):

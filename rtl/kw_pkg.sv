@@ -62,6 +62,25 @@ package kw_pkg;
       log_depth: 16
   };
 
+  // Reduced build for coverage and mutant runs
+  localparam kw_cfg_t KW_CFG_SMALL = '{
+      trees: 2,
+      depth: 6,
+      features: 32,
+      comparators: 64,
+      thresholds: 31,
+      instruments: 256,
+      state_words: 8,
+      types: 16,
+      descriptors: 16,
+      field_lanes: 4,
+      feature_lanes: 8,
+      messages: 8,
+      filters: 16,
+      latency: 10,
+      log_depth: 16
+  };
+
   // Proof build
   localparam kw_cfg_t KW_CFG_FORMAL = '{
       trees: 2,

@@ -20,7 +20,7 @@ SIM_BUILD ?= KW_CFG
 SIM_DIR := $(BUILD_DIR)/sim$(if $(filter-out KW_CFG,$(SIM_BUILD)),_$(SIM_BUILD))
 SIM_BIN := $(SIM_DIR)/Vtb_top
 TB_LIST := dv/tb/tb.f
-TB_DEPS := $(wildcard dv/tb/* sw/*.h)
+TB_DEPS := $(wildcard dv/tb/* dv/formal/kw_props.sv sw/*.h)
 # The generated C++ of the full design is about 80 MB in a few huge functions. At -O1 the
 # evaluation code takes twice as long to build as at -O0 but simulates nine times faster, so only
 # the initialization code builds at -O0. SIM_OPT changes the level of the evaluation code.
@@ -43,7 +43,7 @@ export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feat
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 
-.PHONY: help ci lint elab test sim synth synth-unit pnr clean
+.PHONY: help ci lint elab test sim formal synth synth-unit pnr clean
 
 help:
 	@echo "make ci                  lint, elab and test, as CI runs them"
@@ -51,6 +51,7 @@ help:
 	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
+	@echo "make formal              SymbiYosys proofs at the proof build"
 	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
@@ -101,6 +102,12 @@ $(BUILD_DIR)/unit/%/Vtb_%: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
 test:
 	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --sim-bin $(SIM_BIN) --jobs $(NPROC) \
 		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+
+# Proofs at the proof build, three solver runs at a time
+FORMAL_JOBS ?= 3
+
+formal:
+	@$(PYTHON) dv/formal/run_proofs.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 # Synthesis of the full design, or of one unit with UNIT=
 synth:

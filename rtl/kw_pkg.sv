@@ -66,19 +66,19 @@ package kw_pkg;
   localparam kw_cfg_t KW_CFG_FORMAL = '{
       trees: 2,
       depth: 2,
-      features: 32,
-      comparators: 64,
-      thresholds: 31,
-      instruments: 256,
-      state_words: 8,
-      types: 16,
-      descriptors: 16,
+      features: 4,
+      comparators: 16,
+      thresholds: 4,
+      instruments: 4,
+      state_words: 2,
+      types: 2,
+      descriptors: 4,
       field_lanes: 4,
       feature_lanes: 8,
       messages: 8,
-      filters: 16,
+      filters: 1,
       latency: 10,
-      log_depth: 16
+      log_depth: 2
   };
 
   // Fixed widths of the port protocol and record

@@ -224,6 +224,220 @@ Targets
 To run a target at full size, pass the plusarg on the command line of the make target, for example
 ``make test TEST=swap_under_load SEED=1`` with ``+SWAPS=1000`` added to its line of the test list.
 
+Proofs
+------
+
+``make formal`` runs SymbiYosys on the proof build, ``KW_CFG_FORMAL``. It has 2 trees of depth 2,
+4 features, 16 comparators with at most 4 thresholds per feature, 4 instruments, 2 state words,
+2 message types of 4 descriptors, 1 filter entry and a 2-entry log FIFO. Lanes, messages per
+datagram, the record and L = 10 are as shipped. Yosys reads only immediate assertions and
+one-expression properties through ``read_slang``, so every proof reads the RTL without its own
+assertions and binds a harness from ``dv/formal/`` into ``kw_top``. Each harness property is an
+immediate assertion on a signal that the harness computes.
+
+A proof can free nets of ``kw_top`` (cut points), and the solver then chooses their value in every
+cycle. A freed net only adds behaviour, so a property proved with it free also holds with its real
+driver. Where a proof needs the driver's behaviour, it assumes it, and the proof or simulation
+named in the assumption table asserts it where it is produced. ``rst_n`` is low in the first cycle
+and free afterwards, so resets in mid-traffic are part of every proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Logic kept
+     - Free nets
+     - Method
+   * - ``frontend``
+     - ``kw_ingress``, ``kw_msgsplit``, ``kw_extract``
+     - ``context_state``, ``shadow_write``, ``global_config``
+     - k-induction, depth 8
+   * - ``messages``
+     - ``kw_ingress``, ``kw_msgsplit``, ``kw_extract``
+     - ``context_state``, ``shadow_write``, ``global_config``
+     - bounded, depth 20
+   * - ``pipeline``
+     - frame status of ``kw_ingress``, ``kw_instcam`` to ``kw_align``
+     - ``slot_extract``, ``key_request``, ``window``, ``lane_select``, ``field_lanes``, ``score``,
+       ``cam_commit``
+     - k-induction, depth 10
+   * - ``context``
+     - ``kw_ctx``
+     - ``accept``, ``retire``, ``context_request``, ``global_config``, the six readback answers
+     - k-induction, depth 4
+   * - ``link``
+     - ``kw_ingress`` to ``kw_align``
+     - ``context_state``, ``shadow_write``, ``global_config``, ``score``, ``cam_commit``
+     - bounded, depth 26
+
+Every proof also has a cover task, which must reach the events of its harness's ``kw_fv_cover``
+cells: a record, a drop, a retract and a record of context 1 (pipeline), a triggered outcome and a
+message of context 1 (frontend), a flagged outcome and a second message's outcome (messages), a
+shadow write (context), and a record and a retract from frames on ``s_axis`` (link). This shows
+that the assumptions leave the behaviour under proof possible. ``make formal`` prints one line per
+property and cover point and fails on a counterexample, an undecided or unreached property, a
+time-out (480 s per task), a property missing from the solver's model, or a missing tool.
+
+Properties
+~~~~~~~~~~
+
+The edges are those of the stage budget in the Kawau-GBDT design description. A slot's control fields are
+``valid``, ``first``, ``last``, ``outcome``, ``trigger``, ``message_sequence``, ``context_id``,
+``parity``, ``tag``, ``swap``, ``no_model`` and ``unknown_type``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Statement
+   * - ``latency_outcome``
+     - pipeline
+     - an outcome event at E2 yields exactly one record or one counted drop 7 cycles later (E9)
+   * - ``latency_record``
+     - pipeline
+     - a record other than a retract has an outcome event 7 cycles before, with its sequence number
+   * - ``latency_nothing_else``
+     - pipeline
+     - no record and no drop count without an outcome event 7 cycles before
+   * - ``retract_at_e4``
+     - pipeline
+     - a retract is transferred 4 cycles after a transferred last beat with the FCS-error flag
+   * - ``slot_three_after_beat``
+     - frontend
+     - a valid E2 slot has its beat transferred on ``s_axis`` 3 cycles before
+   * - ``slot_at_instcam`` to ``slot_at_sum``
+     - pipeline
+     - the slot at E3, E4, E5, E6, E7 (``kw_tree`` leaves) and E8 has the control fields of the E2
+       slot 1 to 6 cycles before
+   * - ``feature_context_select``
+     - pipeline
+     - the context select of ``kw_feature`` at E3 is the context of the E3 slot
+   * - ``record_context_id``
+     - pipeline
+     - a record carries the context of its E2 outcome slot
+   * - ``retire_with_last_slot``
+     - pipeline
+     - a retirement report is the last slot of a message, 7 cycles after E2, with its context
+   * - ``sequence_order``, ``sequence_in_step``
+     - pipeline
+     - records and drops resolve in sequence order, each number once
+   * - ``accept_takes_active``, ``first_slot_takes_active``
+     - frontend
+     - an accepted message takes the active context of its acceptance edge
+   * - ``accept_is_first_slot``
+     - frontend
+     - the acceptance report is the first slot of the message map, with its context
+   * - ``split_keeps_context``, ``slot_carries_split``
+     - frontend
+     - later slots keep the context and sequence number of the first slot, from E1 to E2
+   * - ``split_sequence_step``, ``next_sequence_in_step``
+     - frontend
+     - accepted messages take consecutive sequence numbers
+   * - ``marks_on_valid_slots``, ``split_parity_is_sequence_bit``, ``parity_is_sequence_bit``
+     - frontend
+     - slot marks need a valid slot, a trigger is an outcome, and parity is sequence bit 0
+   * - ``split_slot_after_accept``, ``first_slot_opens``, ``slots_share_message``
+     - messages
+     - slots after the first belong to an open message and share its fields
+   * - ``one_outcome_per_message``, ``outcome_by_last_slot``, ``outcome_sequence_step``
+     - messages
+     - every accepted message has exactly one outcome event, at or before its last slot, in
+       sequence order
+   * - ``inflight_counts``, ``old_context_drained``
+     - context
+     - ``kw_ctx``'s in-flight counts equal the acceptance and retirement reports, and the inactive
+       context has none outside draining
+   * - ``shadow_write_inactive``, ``shadow_write_drained``
+     - context
+     - a shadow write goes to the inactive copy, and only when none of its messages is in flight
+   * - ``latency_port``
+     - link
+     - a record other than a retract is transferred exactly L cycles after a beat on ``s_axis``
+   * - ``one_port_event``
+     - link
+     - no record is due in ``kw_align`` at the edge of a retract
+   * - ``retire_accepted``, ``accept_room``
+     - link
+     - every retirement belongs to an accepted message, and fewer than 255 are in flight
+
+.. list-table:: Assumptions
+   :header-rows: 1
+
+   * - Assumption
+     - Proof
+     - Asserted by
+   * - well-formed E2 slot stream (the messages and frontend properties above)
+     - pipeline
+     - messages (bounded) and frontend
+   * - no record is due at a retract edge
+     - pipeline
+     - link (bounded)
+   * - shadow writes avoid the active copy and the copy of an open message
+     - messages
+     - context, and ``a_shadow_write_idle_copy`` in simulation
+   * - an acceptance report carries the active context
+     - context
+     - ``accept_takes_active``
+   * - a retirement belongs to an accepted message
+     - context
+     - link (bounded), and ``accept_is_first_slot``, ``slot_carries_split``,
+       ``first_slot_opens`` and ``retire_with_last_slot`` step by step
+   * - fewer than 255 messages of one context in flight
+     - context
+     - link (bounded)
+   * - no shadow write
+     - link
+     - not asserted, because it only narrows the link proof; the messages proof allows shadow
+       writes
+
+The proofs leave out the following, and simulation covers them:
+
+* Datapath values (fields, state words, features, bins, leaves, score, CAM match) are free or
+  unconstrained. No property states a value.
+* The message properties hold for 20 cycles from reset, which covers messages whose slots all
+  reach E2 within about 10 cycles. The link properties hold for 26 cycles, which covers a frame
+  of about 14 beats with its records and retract.
+* The ARM scan reads 6,144 words at four a cycle, so no proof reaches a real swap. In the context
+  proof the readback answers are free, so any scan may pass and flip the context.
+* That no record is due at a retract edge is only bounded. An unbounded proof would need
+  invariants between the frame tags of ``kw_ingress`` and every slot in flight.
+* Only the timing of a retract is proved, not that an errored frame with a record that left gets
+  one. The ``retract`` test checks that.
+* The global configuration and ``INST_CAM`` commits are free in every cycle.
+
+The harnesses reach these signals inside units by name: ``u_feature.context_e3``,
+``u_tree.slot_leaf_q``, ``u_align.record_valid``, ``u_align.retract_valid``, ``u_ctx.state`` and
+``u_ctx.inflight``. The ``.sby`` files free the ``kw_top`` nets named in the table above. A rename
+of any of them must be followed in ``dv/formal/``.
+
+Every proof property and every assumption above except the last is also written as a concurrent
+SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_props.sv`` binds into
+``kw_top`` in every top-level test. The assumption that shadow writes avoid open messages is
+``a_shadow_write_idle_copy`` there.
+
+.. list-table:: Results of one ``make formal`` run on 8 shared cores (131 s in all)
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Time
+   * - ``frontend``
+     - 11 properties proved (k-induction, depth 8), 2 cover points reached
+     - 10 s, 22 s
+   * - ``messages``
+     - 6 properties hold to depth 20, 2 cover points reached
+     - 87 s, 13 s
+   * - ``pipeline``
+     - 15 properties proved (k-induction, depth 10), 4 cover points reached
+     - 16 s, 28 s
+   * - ``context``
+     - 4 properties proved (k-induction, depth 4), 1 cover point reached
+     - 9 s, 10 s
+   * - ``link``
+     - 4 properties hold to depth 26, 2 cover points reached
+     - 89 s, 63 s
+
 Decisions on unclear points
 ---------------------------
 

@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -22,8 +23,12 @@ REACHED = re.compile(r"^.*Reached cover statement.*$", re.M)
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
 
+PRINT_LOCK = threading.Lock()
+
+
 def say(text):
-    print(text, flush=True)
+    with PRINT_LOCK:
+        print(text, flush=True)
 
 
 def option(text, task, key):
@@ -179,8 +184,9 @@ def main():
     say(f"formal: running {len(tasks)} proofs, {args.jobs} at a time, "
         f"{args.timeout} s and {args.memory} MB each, work folders in {args.build_dir}")
     for task in tasks:
+        count = len(task["properties"])
         say(f"formal: {task['name']}: {task['mode']} to depth {task['depth']}, "
-            f"{len(task['properties'])} properties")
+            f"{count} {'property' if count == 1 else 'properties'}")
 
     failed = False
     start = time.time()

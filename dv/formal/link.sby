@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 26
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang kw_fv_assert.sv kw_fv_assume.sv kw_fv_cover.sv kw_fv_reset.sv
+read_slang -f rtl/kw_top.f -D KW_BUILD=KW_CFG_FORMAL --top kw_top --ignore-assertions --unroll-limit 100000 kw_fv_link.sv
+hierarchy -top kw_top
+proc
+flatten
+delete -port kw_top/o:*
+cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit
+opt_clean
+prep -top kw_top
+
+[files]
+rtl ../../rtl
+kw_fv_assert.sv
+kw_fv_assume.sv
+kw_fv_cover.sv
+kw_fv_reset.sv
+kw_fv_link.sv

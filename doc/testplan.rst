@@ -388,8 +388,8 @@ The edges are those of the stage budget in the Kawau-GBDT design description. A 
      - link (bounded)
    * - no shadow write
      - link
-     - not asserted, because it only narrows the link proof; the messages proof allows shadow
-       writes
+     - not asserted, because it narrows only the link proof, and the messages proof allows
+       shadow writes
 
 The proofs leave out the following, and simulation covers them:
 

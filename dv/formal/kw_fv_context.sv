@@ -28,7 +28,7 @@ module kw_fv_context
 
   // Outputs of kw_ctx
   input ctxs_t context_state;
-  input shw_t  shadow_write;
+  input shw_t shadow_write;
 
   // Acceptance and retirement reports, free in this proof
   input acc_t accept;

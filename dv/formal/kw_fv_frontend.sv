@@ -31,8 +31,8 @@ module kw_fv_frontend
 
   // Message map at E1, acceptance report and slot at E2
   input split_t message_map;
-  input acc_t   accept;
-  input slot_t  slot_extract;
+  input acc_t accept;
+  input slot_t slot_extract;
 
   localparam int unsigned SlotDelay = 3;
 

@@ -40,10 +40,10 @@ module kw_fv_link
   input ret_t retire;
 
   // Port register and the record and retract due in kw_align
-  input logic                   m_dec_valid;
+  input logic m_dec_valid;
   input logic [RecordWidth-1:0] m_dec_data;
-  input logic                   record_due;
-  input logic                   retract_due;
+  input logic record_due;
+  input logic retract_due;
 
   kw_fv_reset u_reset (
       .clk  (clk),

@@ -22,11 +22,11 @@ module kw_fv_messages
 
   // Context controller outputs, free in this proof
   input ctxs_t context_state;
-  input shw_t  shadow_write;
+  input shw_t shadow_write;
 
   // Message map at E1 and slot at E2
   input split_t message_map;
-  input slot_t  slot_extract;
+  input slot_t slot_extract;
 
   kw_fv_reset u_reset (
       .clk  (clk),
@@ -73,7 +73,7 @@ module kw_fv_messages
       outcome_sequence_q <= '0;
     end else begin
       if (slot_extract.valid) begin
-        open_q         <= !slot_extract.last;
+        open_q <= !slot_extract.last;
         outcome_seen_q <= !slot_extract.last &&
             (slot_extract.outcome || (outcome_seen_q && !slot_extract.first));
         if (slot_extract.first) begin

@@ -53,10 +53,10 @@ module kw_fv_pipeline
   input logic feature_context;
 
   // Port register, counter events and retirement at E9
-  input logic                   m_dec_valid;
+  input logic m_dec_valid;
   input logic [RecordWidth-1:0] m_dec_data;
-  input cnt_align_t             count_align;
-  input ret_t                   retire;
+  input cnt_align_t count_align;
+  input ret_t retire;
 
   // Record and retract due in kw_align
   input logic record_due;
@@ -128,17 +128,18 @@ module kw_fv_pipeline
       error_history <= '0;
     end else begin
       error_history <= {
-        error_history[RetractDelay-1:1], s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_error
+        error_history[RetractDelay-1:1],
+        s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_error
       };
     end
   end
 
   // Track the open message at E2
-  logic                     open_q;
-  logic                     outcome_seen_q;
-  control_t                 open_slot_q;
-  logic                     outcome_any_q;
-  logic [SequenceWidth-1:0] outcome_sequence_q;
+  logic                         open_q;
+  logic                         outcome_seen_q;
+  control_t                     open_slot_q;
+  logic                         outcome_any_q;
+  logic     [SequenceWidth-1:0] outcome_sequence_q;
 
   always_ff @(posedge clk or negedge reset_n) begin
     if (!reset_n) begin
@@ -149,7 +150,7 @@ module kw_fv_pipeline
       outcome_sequence_q <= '0;
     end else begin
       if (slot_extract.valid) begin
-        open_q         <= !slot_extract.last;
+        open_q <= !slot_extract.last;
         outcome_seen_q <= !slot_extract.last &&
             (slot_extract.outcome || (outcome_seen_q && !slot_extract.first));
         if (slot_extract.first) open_slot_q <= history[0];
@@ -299,13 +300,13 @@ module kw_fv_pipeline
   );
 
   // Port events at E9
-  kw_record_t                   record;
-  logic                         outcome_record;
-  logic                         retract_record;
-  logic       [            2:0] drops;
-  logic       [            2:0] events;
-  control_t                     due;
-  logic                         due_outcome;
+  kw_record_t       record;
+  logic             outcome_record;
+  logic             retract_record;
+  logic       [2:0] drops;
+  logic       [2:0] events;
+  control_t         due;
+  logic             due_outcome;
 
   assign record = kw_record_t'(m_dec_data);
   assign outcome_record = m_dec_valid && record.kind != KIND_RETRACT;

@@ -47,37 +47,37 @@ module kw_props
   input logic reset_n;
 
   // Beats at E0
-  input logic                      s_axis_tvalid;
-  input logic                      s_axis_tready;
-  input logic                      s_axis_tlast;
+  input logic s_axis_tvalid;
+  input logic s_axis_tready;
+  input logic s_axis_tlast;
   input logic [TimestampWidth-1:0] s_axis_tuser;
 
   // Context controller
-  input ctxs_t                 context_state;
-  input shw_t                  shadow_write;
-  input acc_t                  accept;
-  input ret_t                  retire;
-  input kw_ctx_state_e         controller_state;
+  input ctxs_t context_state;
+  input shw_t shadow_write;
+  input acc_t accept;
+  input ret_t retire;
+  input kw_ctx_state_e controller_state;
   input logic [CountWidth-1:0] inflight_even;
   input logic [CountWidth-1:0] inflight_odd;
 
   // Message map at E1 and the slot at every stage, E2 to E8
   input split_t message_map;
-  input slot_t  slot_extract;
-  input slot_t  slot_instcam;
-  input slot_t  slot_state;
-  input slot_t  slot_feature;
-  input slot_t  slot_binner;
-  input slot_t  slot_leaf;
-  input slot_t  slot_tree;
-  input logic   feature_context;
+  input slot_t slot_extract;
+  input slot_t slot_instcam;
+  input slot_t slot_state;
+  input slot_t slot_feature;
+  input slot_t slot_binner;
+  input slot_t slot_leaf;
+  input slot_t slot_tree;
+  input logic feature_context;
 
   // Port register and counter events at E9
-  input logic                   m_dec_valid;
+  input logic m_dec_valid;
   input logic [RecordWidth-1:0] m_dec_data;
-  input cnt_align_t             count_align;
-  input logic                   record_due;
-  input logic                   retract_due;
+  input cnt_align_t count_align;
+  input logic record_due;
+  input logic retract_due;
 
   // Slot fields that every stage passes on unchanged
   typedef struct packed {
@@ -146,11 +146,11 @@ module kw_props
   end
 
   // Track the open message and the latest outcome at E2
-  logic                     open_q;
-  logic                     outcome_seen_q;
-  control_t                 open_slot_q;
-  logic                     outcome_any_q;
-  logic [SequenceWidth-1:0] outcome_sequence_q;
+  logic                         open_q;
+  logic                         outcome_seen_q;
+  control_t                     open_slot_q;
+  logic                         outcome_any_q;
+  logic     [SequenceWidth-1:0] outcome_sequence_q;
 
   always_ff @(posedge clk or negedge reset_n) begin
     if (!reset_n) begin
@@ -161,7 +161,7 @@ module kw_props
       outcome_sequence_q <= '0;
     end else begin
       if (slot_extract.valid) begin
-        open_q         <= !slot_extract.last;
+        open_q <= !slot_extract.last;
         outcome_seen_q <= !slot_extract.last &&
             (slot_extract.outcome || (outcome_seen_q && !slot_extract.first));
         if (slot_extract.first) open_slot_q <= control_of(slot_extract);
@@ -227,24 +227,29 @@ module kw_props
   else $error("kw_props: an outcome event did not resolve exactly 7 cycles after E2");
 
   a_latency_record :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) outcome_record |->
-      $past(slot_extract.valid && slot_extract.outcome, 7) &&
-      record.message_sequence == $past(slot_extract.message_sequence, 7))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) outcome_record |-> $past(
+      slot_extract.valid && slot_extract.outcome, 7
+  ) && record.message_sequence == $past(
+      slot_extract.message_sequence, 7
+  ))
   else $error("kw_props: a record left without its outcome event 7 cycles before");
 
   a_latency_nothing_else :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) events != '0 |->
-      $past(slot_extract.valid && slot_extract.outcome, 7))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) events != '0 |-> $past(
+      slot_extract.valid && slot_extract.outcome, 7
+  ))
   else $error("kw_props: a record or drop without an outcome event");
 
   a_latency_port :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) outcome_record |->
-      $past(s_axis_tvalid && s_axis_tready, CFG.latency))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) outcome_record |-> $past(
+      s_axis_tvalid && s_axis_tready, CFG.latency
+  ))
   else $error("kw_props: a record left without a beat transferred L cycles before");
 
   a_retract_at_e4 :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) retract_record |->
-      $past(s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) retract_record |-> $past(
+      s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4
+  ))
   else $error("kw_props: a retract not 4 cycles after an errored last beat");
 
   a_one_port_event :
@@ -253,21 +258,31 @@ module kw_props
 
   // Front end
   a_slot_three_after_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid |->
-      $past(s_axis_tvalid && s_axis_tready, 3))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid |-> $past(
+      s_axis_tvalid && s_axis_tready, 3
+  ))
   else $error("kw_props: an E2 slot without a beat 3 cycles before");
 
   a_slot_carries_split :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_extract.valid == $past(message_map.valid) && (!slot_extract.valid ||
-      (slot_extract.first == $past(message_map.first) &&
-       slot_extract.last == $past(message_map.last) &&
-       slot_extract.context_id == $past(message_map.context_id) &&
-       slot_extract.message_sequence == $past(message_map.message_sequence) &&
-       slot_extract.parity == $past(message_map.parity) &&
-       slot_extract.tag == $past(message_map.tag) &&
-       slot_extract.swap == $past(message_map.swap) &&
-       slot_extract.no_model == $past(message_map.no_model))))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid == $past(
+      message_map.valid
+  ) && (!slot_extract.valid || (slot_extract.first == $past(
+      message_map.first
+  ) && slot_extract.last == $past(
+      message_map.last
+  ) && slot_extract.context_id == $past(
+      message_map.context_id
+  ) && slot_extract.message_sequence == $past(
+      message_map.message_sequence
+  ) && slot_extract.parity == $past(
+      message_map.parity
+  ) && slot_extract.tag == $past(
+      message_map.tag
+  ) && slot_extract.swap == $past(
+      message_map.swap
+  ) && slot_extract.no_model == $past(
+      message_map.no_model
+  ))))
   else $error("kw_props: the E2 slot differs from the message map");
 
   a_marks_on_valid_slots :
@@ -315,13 +330,17 @@ module kw_props
   // Context fixed at acceptance
   a_accept_takes_active :
   assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      accept.accept |-> accept.context_id == $past(context_state.active))
+      accept.accept |-> accept.context_id == $past(
+      context_state.active
+  ))
   else $error("kw_props: acceptance report with another context");
 
   a_first_slot_takes_active :
   assert property (@(posedge clk) disable iff (!reset_n || !settled)
       message_map.valid && message_map.first |->
-      message_map.context_id == $past(context_state.active))
+      message_map.context_id == $past(
+      context_state.active
+  ))
   else $error("kw_props: a message did not take the active context at acceptance");
 
   a_accept_is_first_slot :
@@ -360,39 +379,63 @@ module kw_props
   else $error("kw_props: accepted messages skip or repeat a sequence number");
 
   a_slot_at_instcam :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_instcam.valid == $past(slot_extract.valid, 1) &&
-      (!slot_instcam.valid || control_of(slot_instcam) == $past(control_of(slot_extract), 1)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_instcam.valid == $past(
+      slot_extract.valid, 1
+  ) && (!slot_instcam.valid || control_of(
+      slot_instcam
+  ) == $past(
+      control_of(slot_extract), 1
+  )))
   else $error("kw_props: kw_instcam changed the slot");
 
   a_slot_at_state :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_state.valid == $past(slot_extract.valid, 2) &&
-      (!slot_state.valid || control_of(slot_state) == $past(control_of(slot_extract), 2)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_state.valid == $past(
+      slot_extract.valid, 2
+  ) && (!slot_state.valid || control_of(
+      slot_state
+  ) == $past(
+      control_of(slot_extract), 2
+  )))
   else $error("kw_props: kw_state changed the slot");
 
   a_slot_at_feature :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_feature.valid == $past(slot_extract.valid, 3) &&
-      (!slot_feature.valid || control_of(slot_feature) == $past(control_of(slot_extract), 3)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_feature.valid == $past(
+      slot_extract.valid, 3
+  ) && (!slot_feature.valid || control_of(
+      slot_feature
+  ) == $past(
+      control_of(slot_extract), 3
+  )))
   else $error("kw_props: kw_feature changed the slot");
 
   a_slot_at_binner :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_binner.valid == $past(slot_extract.valid, 4) &&
-      (!slot_binner.valid || control_of(slot_binner) == $past(control_of(slot_extract), 4)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_binner.valid == $past(
+      slot_extract.valid, 4
+  ) && (!slot_binner.valid || control_of(
+      slot_binner
+  ) == $past(
+      control_of(slot_extract), 4
+  )))
   else $error("kw_props: kw_binner changed the slot");
 
   a_slot_at_leaves :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_leaf.valid == $past(slot_extract.valid, 5) &&
-      (!slot_leaf.valid || control_of(slot_leaf) == $past(control_of(slot_extract), 5)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_leaf.valid == $past(
+      slot_extract.valid, 5
+  ) && (!slot_leaf.valid || control_of(
+      slot_leaf
+  ) == $past(
+      control_of(slot_extract), 5
+  )))
   else $error("kw_props: kw_tree changed the slot at E7");
 
   a_slot_at_sum :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      slot_tree.valid == $past(slot_extract.valid, 6) &&
-      (!slot_tree.valid || control_of(slot_tree) == $past(control_of(slot_extract), 6)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_tree.valid == $past(
+      slot_extract.valid, 6
+  ) && (!slot_tree.valid || control_of(
+      slot_tree
+  ) == $past(
+      control_of(slot_extract), 6
+  )))
   else $error("kw_props: kw_tree changed the slot at E8");
 
   a_feature_context_select :
@@ -402,13 +445,17 @@ module kw_props
 
   a_record_context_id :
   assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      outcome_record |-> record.context_id == $past(slot_extract.context_id, 7))
+      outcome_record |-> record.context_id == $past(
+      slot_extract.context_id, 7
+  ))
   else $error("kw_props: a record carries another context than its message");
 
   a_retire_with_last_slot :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      retire.retire == $past(slot_extract.valid && slot_extract.last, 7) &&
-      (!retire.retire || retire.context_id == $past(slot_extract.context_id, 7)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) retire.retire == $past(
+      slot_extract.valid && slot_extract.last, 7
+  ) && (!retire.retire || retire.context_id == $past(
+      slot_extract.context_id, 7
+  )))
   else $error("kw_props: a retirement not 7 cycles after the message's last slot at E2");
 
   // Ordering
@@ -418,9 +465,11 @@ module kw_props
   else $error("kw_props: outcomes resolved out of sequence order");
 
   a_sequence_in_step :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
-      resolved_any_q == $past(outcome_any_q, 7) &&
-      (!resolved_any_q || resolved_sequence_q == $past(outcome_sequence_q, 7)))
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) resolved_any_q == $past(
+      outcome_any_q, 7
+  ) && (!resolved_any_q || resolved_sequence_q == $past(
+      outcome_sequence_q, 7
+  )))
   else $error("kw_props: latest resolved sequence out of step with the latest outcome");
 
   // Shadow writes and message accounting

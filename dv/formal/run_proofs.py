@@ -21,8 +21,6 @@ HARNESS = re.compile(r"^(kw_fv_\w+\.sv)$", re.M)
 FAILURE = re.compile(r"^.*(?:failed assertion|Assert failed in).*$", re.M)
 REACHED = re.compile(r"^.*Reached cover statement.*$", re.M)
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
-
-
 PRINT_LOCK = threading.Lock()
 
 
@@ -76,9 +74,10 @@ def run_task(task, build_dir, timeout, memory):
     log = build_dir / f"{task['name']}.log"
     start = time.time()
     with open(log, "w") as out:
-        command = ["sby", "-f", "-d", str(workdir), task["sby"].name] + ([task["task"]] if task["task"] else [])
-        process = subprocess.Popen(command, cwd=HERE,
-                                   stdout=out, stderr=subprocess.STDOUT,
+        command = ["sby", "-f", "-d", str(workdir), task["sby"].name]
+        if task["task"]:
+            command.append(task["task"])
+        process = subprocess.Popen(command, cwd=HERE, stdout=out, stderr=subprocess.STDOUT,
                                    preexec_fn=limit_memory(memory))
         try:
             process.wait(timeout=timeout)

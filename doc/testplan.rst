@@ -357,6 +357,10 @@ The edges are those of the stage budget in the Kawau-GBDT design description. A 
    * - ``one_port_event``
      - link
      - no record is due in ``kw_align`` at the edge of a retract
+   * - ``retract_when_sent``
+     - link
+     - a retract appears exactly when the frame of an errored last beat 4 cycles before already has
+       a record on ``m_dec``
    * - ``retire_accepted``, ``accept_room``
      - link
      - every retirement belongs to an accepted message, and fewer than 255 are in flight
@@ -402,8 +406,8 @@ The proofs leave out the following, and simulation covers them:
   proof the readback answers are free, so any scan may pass and flip the context.
 * That no record is due at a retract edge is only bounded. An unbounded proof would need
   invariants between the frame tags of ``kw_ingress`` and every slot in flight.
-* Only the timing of a retract is proved, not that an errored frame with a record that left gets
-  one. The ``retract`` test checks that.
+* That a retract appears whenever one is due is only bounded. The unbounded proof shows only that
+  a retract never appears at another edge.
 * The global configuration and ``INST_CAM`` commits are free in every cycle.
 
 The harnesses reach these signals inside units by name: ``u_feature.context_e3``,
@@ -435,7 +439,7 @@ SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_pr
      - 4 properties proved (k-induction, depth 4), 1 cover point reached
      - 9 s, 10 s
    * - ``link``
-     - 4 properties hold to depth 26, 2 cover points reached
+     - 5 properties hold to depth 26, 2 cover points reached
      - 89 s, 63 s
 
 Decisions on unclear points

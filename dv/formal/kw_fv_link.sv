@@ -10,6 +10,8 @@ module kw_fv_link
     reset_n,
     s_axis_tvalid,
     s_axis_tready,
+    s_axis_tlast,
+    s_axis_error,
     shadow_write,
     accept,
     retire,
@@ -31,6 +33,8 @@ module kw_fv_link
   // Beats at E0
   input logic s_axis_tvalid;
   input logic s_axis_tready;
+  input logic s_axis_tlast;
+  input logic s_axis_error;
 
   // Shadow writes, free in this proof
   input shw_t shadow_write;
@@ -68,6 +72,29 @@ module kw_fv_link
     end
   end
 
+  // Number the frames on s_axis and delay the number of each beat to the port edge
+  localparam int unsigned FrameWidth = 8;
+  localparam int unsigned RetractDelay = 4;
+
+  logic                                  transfer;
+  logic [FrameWidth-1:0]                 frame_q;
+  logic [ CFG.latency:1][FrameWidth-1:0] frame_history;
+  logic [RetractDelay:1]                 error_history;
+
+  assign transfer = s_axis_tvalid && s_axis_tready;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      frame_q       <= '0;
+      frame_history <= '0;
+      error_history <= '0;
+    end else begin
+      if (transfer && s_axis_tlast) frame_q <= frame_q + 1'b1;
+      frame_history <= {frame_history[CFG.latency-1:1], frame_q};
+      error_history <= {error_history[RetractDelay-1:1], transfer && s_axis_tlast && s_axis_error};
+    end
+  end
+
   // Count each context's messages from the reports
   logic [1:0][CountWidth-1:0] count_q;
 
@@ -98,6 +125,33 @@ module kw_fv_link
   assign single_event = !(record_due && retract_due);
   assign retire_known = !retire.retire || count_q[retire.context_id] != '0;
   assign accept_below_max = !accept.accept || count_q[accept.context_id] != CountMax;
+
+  // Remember the frame of the latest record
+  logic                  record_seen_q;
+  logic [FrameWidth-1:0] record_frame_q;
+  logic                  retract_record;
+  logic                  retract_due_here;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      record_seen_q  <= 1'b0;
+      record_frame_q <= '0;
+    end else if (outcome_record) begin
+      record_seen_q  <= 1'b1;
+      record_frame_q <= frame_history[CFG.latency];
+    end
+  end
+
+  // A retract exactly when an errored frame already has a record on the port
+  assign retract_record = m_dec_valid && record.kind == KIND_RETRACT;
+  assign retract_due_here = retract_record == (error_history[RetractDelay] && record_seen_q &&
+      record_frame_q == frame_history[RetractDelay]);
+
+  kw_fv_assert retract_when_sent (
+      .clk   (clk),
+      .enable(reset_n),
+      .holds (retract_due_here)
+  );
 
   kw_fv_assert latency_port (
       .clk   (clk),
@@ -133,7 +187,7 @@ module kw_fv_link
   kw_fv_cover reach_port_retract (
       .clk   (clk),
       .enable(reset_n),
-      .holds (m_dec_valid && record.kind == KIND_RETRACT)
+      .holds (retract_record)
   );
 
 endmodule
@@ -146,6 +200,8 @@ bind kw_top kw_fv_link #(
     .reset_n      (reset_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_error (s_axis_tuser[0]),
     .shadow_write (shadow_write),
     .accept       (accept),
     .retire       (retire),

@@ -220,6 +220,30 @@ module kw_props
     end
   end
 
+  // Number the frames on s_axis and delay the number of each beat to the port edge
+  localparam int unsigned FrameWidth = 32;
+
+  logic [FrameWidth-1:0] frame_q;
+  logic [CFG.latency:1][FrameWidth-1:0] frame_history;
+  logic record_seen_q;
+  logic [FrameWidth-1:0] record_frame_q;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      frame_q        <= '0;
+      frame_history  <= '0;
+      record_seen_q  <= 1'b0;
+      record_frame_q <= '0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready && s_axis_tlast) frame_q <= frame_q + 1'b1;
+      frame_history <= {frame_history[CFG.latency-1:1], frame_q};
+      if (outcome_record) begin
+        record_seen_q  <= 1'b1;
+        record_frame_q <= frame_history[CFG.latency];
+      end
+    end
+  end
+
   // Fixed latency
   a_latency_outcome :
   assert property (@(posedge clk) disable iff (!reset_n)
@@ -251,6 +275,12 @@ module kw_props
       s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4
   ))
   else $error("kw_props: a retract not 4 cycles after an errored last beat");
+
+  a_retract_when_sent :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) retract_record == ($past(
+      s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4
+  ) && record_seen_q && record_frame_q == frame_history[4]))
+  else $error("kw_props: a retract missing, or without a record of its errored frame");
 
   a_one_port_event :
   assert property (@(posedge clk) disable iff (!reset_n) !(record_due && retract_due))

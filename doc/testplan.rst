@@ -420,7 +420,7 @@ SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_pr
 ``kw_top`` in every top-level test. The assumption that shadow writes avoid open messages is
 ``a_shadow_write_idle_copy`` there.
 
-.. list-table:: Results of one ``make formal`` run on 8 shared cores (131 s in all)
+.. list-table:: Results of one ``make formal`` run on 8 shared cores (178 s in all)
    :header-rows: 1
 
    * - Proof
@@ -428,19 +428,19 @@ SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_pr
      - Time
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 10 s, 22 s
+     - 10 s, 17 s
    * - ``messages``
      - 6 properties hold to depth 20, 2 cover points reached
-     - 87 s, 13 s
+     - 125 s, 18 s
    * - ``pipeline``
      - 15 properties proved (k-induction, depth 10), 4 cover points reached
-     - 16 s, 28 s
+     - 16 s, 27 s
    * - ``context``
      - 4 properties proved (k-induction, depth 4), 1 cover point reached
-     - 9 s, 10 s
+     - 12 s, 12 s
    * - ``link``
      - 5 properties hold to depth 26, 2 cover points reached
-     - 89 s, 63 s
+     - 175 s, 38 s
 
 Decisions on unclear points
 ---------------------------

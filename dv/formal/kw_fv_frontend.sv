@@ -29,7 +29,7 @@ module kw_fv_frontend
   // Context state, free in this proof
   input ctxs_t context_state;
 
-  // Message map at E1, acceptance report and slot at E2
+  // Message map and acceptance report at E1, slot at E2
   input split_t message_map;
   input acc_t accept;
   input slot_t slot_extract;

@@ -111,7 +111,7 @@ module kw_fv_link
     end
   end
 
-  // Records L cycles after their beat, one port event per edge, retirements of accepted messages
+  // Check port timing and message accounting
   kw_record_t record;
   logic       outcome_record;
   logic       record_after_beat;

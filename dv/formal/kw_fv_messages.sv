@@ -92,7 +92,7 @@ module kw_fv_messages
     end
   end
 
-  // Shadow writes reach only a copy that no open message uses, as kw_ctx proves
+  // Shadow writes reach only a copy that no open message uses, as the context proof shows
   logic shadow_idle_copy;
 
   assign shadow_idle_copy = !shadow_write.valid || (shadow_write.copy != context_state.active &&

@@ -162,7 +162,7 @@ module kw_fv_pipeline
     end
   end
 
-  // Well-formed slot stream from the front end, proved in the front-end harness
+  // Well-formed slot stream, asserted by the frontend and messages harnesses
   logic marks_need_slot;
   logic first_opens;
   logic same_message;

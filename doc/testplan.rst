@@ -365,6 +365,12 @@ The edges are those of the stage budget in the Kawau-GBDT design description. A 
      - link
      - every retirement belongs to an accepted message, and fewer than 255 are in flight
 
+Each unit selects its model copy with the ``context_id`` of a slot that these properties cover:
+``kw_extract`` with the message map (E1), ``kw_feature`` with the E2 slot and its own E3 register,
+``kw_state`` with the E3 slot, ``kw_binner`` with the E4 and E5 slots, ``kw_node`` with the E6 slot
+and ``kw_tree`` with the E6 and E7 slots. This list was read from the RTL and is not checked by a
+tool, so a new select must be added to it and to the harness.
+
 .. list-table:: Assumptions
    :header-rows: 1
 

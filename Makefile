@@ -43,7 +43,7 @@ export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feat
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 
-.PHONY: help ci lint elab test targets sim formal synth synth-unit pnr clean
+.PHONY: help ci lint elab test targets sim formal mutants synth synth-unit pnr clean
 
 help:
 	@echo "make ci                  lint, elab and test, as CI runs them"
@@ -53,6 +53,7 @@ help:
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
 	@echo "make targets             the four targets at full length on the shipped build (not in CI)"
 	@echo "make formal              SymbiYosys proofs at the proof build"
+	@echo "make mutants [MUTANT=n]  the mutant table, each mutant on its own copy at the reduced build"
 	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
@@ -114,6 +115,14 @@ FORMAL_JOBS ?= 3
 
 formal:
 	@$(PYTHON) dv/formal/run_proofs.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
+
+# Mutants: each row of dv/mutants/mutants.tsv applied to its own copy of the sources, built at the
+# reduced build and run against its test
+MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 2 ? $(NPROC) / 2 : 1 )))
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
+		$(if $(MUTANT),$(MUTANT))
 
 # Synthesis of the full design, or of one unit with UNIT=
 synth:

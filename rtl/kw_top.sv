@@ -367,23 +367,23 @@ module kw_top
       .ret_t    (ret_t),
       .cnt_ctx_t(cnt_ctx_t)
   ) u_ctx (
-      .clk                (clk),
-      .rst_n              (reset_n),
-      .gcfg_i             (global_config),
-      .reg_i              (context_request),
-      .reg_o              (context_response),
-      .shadow_o           (shadow_write),
-      .readback_o         (readback_request),
-      .readback_extract_i (readback_extract),
-      .readback_state_i   (readback_state),
-      .readback_feature_i (readback_feature),
-      .readback_binner_i  (readback_binner),
-      .readback_node_i    (readback_node),
-      .readback_tree_i    (readback_tree),
-      .ctx_o              (context_state),
-      .accept_i           (accept),
-      .retire_i           (retire),
-      .count_o            (count_ctx)
+      .clk               (clk),
+      .rst_n             (reset_n),
+      .gcfg_i            (global_config),
+      .reg_i             (context_request),
+      .reg_o             (context_response),
+      .shadow_o          (shadow_write),
+      .readback_o        (readback_request),
+      .readback_extract_i(readback_extract),
+      .readback_state_i  (readback_state),
+      .readback_feature_i(readback_feature),
+      .readback_binner_i (readback_binner),
+      .readback_node_i   (readback_node),
+      .readback_tree_i   (readback_tree),
+      .ctx_o             (context_state),
+      .accept_i          (accept),
+      .retire_i          (retire),
+      .count_o           (count_ctx)
   );
 
   kw_csr #(
@@ -442,5 +442,45 @@ module kw_top
       .count_ctx_i    (count_ctx),
       .irq            (irq)
   );
+
+  // Assertions
+
+  // Every port is closed while the internal reset is asserted. Each check starts at the second edge
+  // of a reset, because a power-on reset only reaches the flops at the first edge.
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axis_tready)
+  else $error("kw_top: s_axis_tready high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_awready)
+  else $error("kw_top: s_axil_awready high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_wready)
+  else $error("kw_top: s_axil_wready high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_arready)
+  else $error("kw_top: s_axil_arready high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_bvalid)
+  else $error("kw_top: s_axil_bvalid high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_rvalid)
+  else $error("kw_top: s_axil_rvalid high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !m_dec_valid)
+  else $error("kw_top: m_dec_valid high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !m_log_tvalid)
+  else $error("kw_top: m_log_tvalid high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !irq)
+  else $error("kw_top: irq high in reset");
+
+  // The ready signals rise together, at the first edge after the internal reset is released
+  assert property (@(posedge clk) !reset_n ##1 reset_n |-> !s_axis_tready && !s_axil_awready
+                   && !s_axil_wready && !s_axil_arready)
+  else $error("kw_top: a port opened before the first edge out of reset");
+
+  assert property (@(posedge clk) !reset_n ##1 reset_n ##1 reset_n
+                   |-> s_axis_tready && s_axil_awready && s_axil_wready && s_axil_arready)
+  else $error("kw_top: a port still closed one edge after reset");
 
 endmodule

@@ -437,6 +437,15 @@ module tb_ctx;
     s_axil_awaddr  = '0;
   endtask
 
+  task automatic send_address_read(input logic [AxilAddrWidth-1:0] address);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = address;
+    while (!s_axil_arready) @(negedge clk);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = '0;
+  endtask
+
   task automatic send_data(input logic [31:0] data, input logic [3:0] strobe);
     s_axil_wvalid = 1'b1;
     s_axil_wdata  = data;
@@ -484,6 +493,69 @@ module tb_ctx;
     s_axil_rready = 1'b1;
     data          = s_axil_rdata;
     resp          = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // Address and data handshakes only; the response is taken separately
+  task automatic post_write(input logic [AxilAddrWidth-1:0] address, input logic [31:0] data,
+                            input int address_delay, input int data_delay);
+    @(negedge clk);
+    fork
+      begin
+        repeat (address_delay) @(negedge clk);
+        send_address(address);
+      end
+      begin
+        repeat (data_delay) @(negedge clk);
+        send_data(data, 4'hF);
+      end
+    join
+  endtask
+
+  task automatic post_read(input logic [AxilAddrWidth-1:0] address);
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = address;
+    while (!s_axil_arready) @(negedge clk);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = '0;
+  endtask
+
+  // Hold a response for some cycles, checking that it stays, then take it
+  task automatic take_write_response(input int unsigned hold, input logic [1:0] expected);
+    logic [1:0] resp;
+    while (!s_axil_bvalid) @(negedge clk);
+    resp = s_axil_bresp;
+    repeat (hold) begin
+      @(negedge clk);
+      if (!s_axil_bvalid || s_axil_bresp !== resp) $fatal(1, "write response changed while held");
+    end
+    if (resp !== expected) $fatal(1, "bresp %0d, expected %0d", resp, expected);
+    s_axil_bready = 1'b1;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic take_read_response(input int unsigned hold, input logic [31:0] expected,
+                                    input logic [1:0] expected_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    while (!s_axil_rvalid) @(negedge clk);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    repeat (hold) begin
+      @(negedge clk);
+      if (!s_axil_rvalid || s_axil_rdata !== data || s_axil_rresp !== resp) begin
+        $fatal(1, "read response changed while held");
+      end
+    end
+    if (data !== expected || resp !== expected_resp) begin
+      $fatal(1, "read 0x%08h resp %0d, expected 0x%08h resp %0d", data, resp, expected,
+             expected_resp);
+    end
+    s_axil_rready = 1'b1;
     @(negedge clk);
     s_axil_rready = 1'b0;
   endtask
@@ -745,6 +817,24 @@ module tb_ctx;
       end
     end
     $fatal(1, "no pool run of %0d entries", minimum_length);
+    return 0;
+  endfunction
+
+  // Last entry of a run of two or more that is followed at once by another run of two or more
+  function automatic int unsigned find_adjacent_runs();
+    for (int c = 1; c + 2 < CFG.comparators; c++) begin
+      logic [31:0] here;
+      logic [31:0] next;
+      logic [31:0] after;
+      here  = image[!model_active][ImagePoolBase+c];
+      next  = image[!model_active][ImagePoolBase+c+1];
+      after = image[!model_active][ImagePoolBase+c+2];
+      if (here[31] && here[20:16] != 0 && next[31] && next[20:16] == 0 && after[31]
+          && after[28:24] == next[28:24]) begin
+        return c;
+      end
+    end
+    $fatal(1, "no two adjacent pool runs");
     return 0;
   endfunction
 
@@ -1016,6 +1106,87 @@ module tb_ctx;
     write_ok(RegIrqEnable, 32'h3);
   endtask
 
+  // Count the responses taken at each edge, for the back-to-back runs
+  int unsigned        write_responses = 0;
+  logic        [31:0] read_responses      [$];
+  bit                 back_to_back = 1'b0;
+
+  always @(posedge clk) begin
+    if (back_to_back && s_axil_bvalid && s_axil_bready) begin
+      write_responses++;
+      if (s_axil_bresp !== Okay) $fatal(1, "back-to-back write got SLVERR");
+    end
+    if (back_to_back && s_axil_rvalid && s_axil_rready) read_responses.push_back(s_axil_rdata);
+  end
+
+  task automatic test_axil_ordering();
+    int unsigned responses_before;
+    $display("[%0t] AXI4-Lite: a second write behind a held response", $time);
+    post_write(RegFrameHeader, 32'h11, 0, 0);
+    post_write(RegFrameHeader, 32'h22, 0, 2);
+    repeat (40) @(negedge clk);
+    if (!s_axil_bvalid) $fatal(1, "no response for the first write");
+    if (s_axil_awready || s_axil_wready) $fatal(1, "a third write accepted while two are open");
+    if (global_config.header_length !== 8'h11) begin
+      $fatal(1, "second write took effect before the first response was taken");
+    end
+
+    $display("[%0t] AXI4-Lite: a read goes ahead of the waiting write", $time);
+    post_read(RegFrameHeader);
+    take_read_response(30, 32'h11, Okay);
+    if (global_config.header_length !== 8'h11) $fatal(1, "waiting write took effect");
+    take_write_response(5, Okay);
+    take_write_response(0, Okay);
+    if (global_config.header_length !== 8'h22) $fatal(1, "second write lost");
+
+    $display("[%0t] AXI4-Lite: writes and a second read behind a held read response", $time);
+    post_read(RegFrameHeader);
+    post_write(RegFrameHeader, 32'h33, 0, 0);
+    take_write_response(3, Okay);
+    if (global_config.header_length !== 8'h33) $fatal(1, "write behind a held read was not done");
+    post_read(RegFrameHeader);
+    take_read_response(40, 32'h22, Okay);
+    take_read_response(0, 32'h33, Okay);
+
+    $display("[%0t] AXI4-Lite: address long before data, data long before address", $time);
+    post_write(RegFrameHeader, 32'h44, 0, 12);
+    take_write_response(0, Okay);
+    read_expect(RegFrameHeader, 32'h44, Okay);
+    post_write(RegFrameHeader, 32'h55, 12, 0);
+    take_write_response(0, Okay);
+    read_expect(RegFrameHeader, 32'h55, Okay);
+
+    $display("[%0t] AXI4-Lite: back-to-back writes and reads", $time);
+    responses_before = write_responses;
+    back_to_back = 1'b1;
+    s_axil_bready = 1'b1;
+    @(negedge clk);
+    fork
+      for (int k = 0; k < CFG.filters; k++) send_address(RegFilterBase + 18'(8 * k + 4));
+      for (int k = 0; k < CFG.filters; k++) send_data(32'hC0A8_0100 + k, 4'hF);
+    join
+    repeat (8) @(negedge clk);
+    s_axil_bready = 1'b0;
+    if (write_responses != responses_before + CFG.filters) begin
+      $fatal(1, "%0d responses to %0d back-to-back writes", write_responses - responses_before,
+             CFG.filters);
+    end
+    read_responses.delete();
+    s_axil_rready = 1'b1;
+    @(negedge clk);
+    for (int k = 0; k < CFG.filters; k++) send_address_read(RegFilterBase + 18'(8 * k + 4));
+    repeat (8) @(negedge clk);
+    s_axil_rready = 1'b0;
+    back_to_back  = 1'b0;
+    if (read_responses.size() != CFG.filters) $fatal(1, "back-to-back reads lost a response");
+    foreach (read_responses[k]) begin
+      if (read_responses[k] !== 32'hC0A8_0100 + k) begin
+        $fatal(1, "back-to-back read %0d returned 0x%08h", k, read_responses[k]);
+      end
+    end
+    write_ok(RegFrameHeader, 32'h0);
+  endtask
+
   task automatic test_live_tables();
     int unsigned commits_before;
     $display("[%0t] INST_CAM staging and commit, INST_ACT staging", $time);
@@ -1075,6 +1246,7 @@ module tb_ctx;
     test_global_registers();
     test_live_tables();
     test_interrupts();
+    test_axil_ordering();
     test_counters();
 
     // First model into copy 1 and a corrupted CRC
@@ -1134,6 +1306,16 @@ module tb_ctx;
     break_word(ImagePoolBase + free, {
                image[!model_active][ImagePoolBase+run][31:21], 5'(CFG.thresholds), 16'h7FFF});
     expect_failure("rank past the limit", ARM_BAD_POOL);
+    run = find_run_start(3);
+    break_word(ImagePoolBase + run + 2, image[!model_active][ImagePoolBase+run+2] | 32'h0001_0000);
+    expect_failure("rank skips", ARM_BAD_POOL);
+    run = find_run_start(3);
+    break_word(ImagePoolBase + run + 2, image[!model_active][ImagePoolBase+run+2] & 32'hFFE0_FFFF);
+    expect_failure("run restarts at rank 0", ARM_BAD_POOL);
+    run = find_adjacent_runs();
+    break_word(ImagePoolBase + run, image[!model_active][ImagePoolBase+run+1]);
+    break_word(ImagePoolBase + run + 1, image[!model_active][ImagePoolBase+run]);
+    expect_failure("two runs interleaved", ARM_BAD_POOL);
 
     type_base = ImageTypeBase + ImageTypeStride * 4;
     key       = 32'(image[!model_active][type_base][11:8]);
@@ -1266,6 +1448,17 @@ module tb_ctx;
     model_active = 1'b0;
     read_expect(RegCtxStatus, 32'h0, Okay);
     test_reset_values();
+
+    // Reset while a write response and a read response wait for their readies
+    $display("[%0t] reset with held responses", $time);
+    post_write(RegIrqEnable, 32'hF, 0, 0);
+    post_read(RegIrqEnable);
+    repeat (10) @(negedge clk);
+    if (!s_axil_bvalid || !s_axil_rvalid) $fatal(1, "responses not held before the reset");
+    apply_reset(2);
+    if (s_axil_bvalid || s_axil_rvalid) $fatal(1, "a response survived the reset");
+    read_expect(RegIrqEnable, 32'h0, Okay);
+    write_ok(RegIrqEnable, 32'h0);
 
     $display(
         "[%0t] swaps %0d, failures %0d, messages %0d, longest drain after the last old message %0d cycles",

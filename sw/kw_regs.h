@@ -61,6 +61,9 @@
 #define KW_ARM_BAD_POOL         2u
 #define KW_ARM_BAD_TYPE         3u
 
+/* CTX_ARM fields */
+#define KW_CTX_ARM_GO           (1u << 0)
+
 /* INST_CAM_CTRL fields */
 #define KW_CAM_COMMIT           (1u << 0)
 #define KW_CAM_VALID            (1u << 1)
@@ -103,6 +106,35 @@ enum kw_counter {
 #define KW_IMG_POOL(c)          (0x0400u + (unsigned)(c))
 #define KW_IMG_NODE(t, n)       (0x0800u + 64u * (unsigned)(t) + (unsigned)(n))
 #define KW_IMG_LEAF(t, l)       (0x1000u + 64u * (unsigned)(t) + (unsigned)(l))
+
+/* Image word fields */
+#define KW_IMG_TYPE_ENABLE      (1u << 31)
+#define KW_IMG_TYPE_TRIGGER(d)  (((unsigned)(d) & 0xFu) << 12)
+#define KW_IMG_TYPE_KEY(d)      (((unsigned)(d) & 0xFu) << 8)
+#define KW_IMG_TYPE_CODE(c)     ((unsigned)(c) & 0xFFu)
+#define KW_IMG_DESC_ENABLE      (1u << 31)
+#define KW_IMG_DESC_SIGNED      (1u << 30)
+#define KW_IMG_DESC_BIG_ENDIAN  (1u << 29)
+#define KW_IMG_DESC_LENGTH(n)   ((((unsigned)(n) - 1u) & 0x7u) << 24)
+#define KW_IMG_DESC_OFFSET(o)   ((unsigned)(o) & 0xFFu)
+#define KW_IMG_UPDATE_OP(op)    (((unsigned)(op) & 0x7u) << 16)
+#define KW_IMG_UPDATE_DESC(d)   ((unsigned)(d) & 0xFu)
+#define KW_IMG_FEAT_ENABLE      (1u << 31)
+#define KW_IMG_FEAT_STATE       (1u << 30)
+#define KW_IMG_FEAT_WORD(w)     (((unsigned)(w) & 0x7u) << 24)
+#define KW_IMG_FEAT_DESC(d)     (((unsigned)(d) & 0xFu) << 16)
+#define KW_IMG_FEAT_SHIFT(s)    ((unsigned)(s) & 0xFu)
+#define KW_IMG_POOL_VALID       (1u << 31)
+#define KW_IMG_POOL_FEATURE(f)  (((unsigned)(f) & 0x1Fu) << 24)
+#define KW_IMG_POOL_RANK(r)     (((unsigned)(r) & 0x1Fu) << 16)
+#define KW_IMG_POOL_THRESHOLD(x) ((unsigned)(x) & 0xFFFFu)
+#define KW_IMG_NODE_DEFAULT_RIGHT (1u << 16)
+#define KW_IMG_NODE_RANK(r)     (((unsigned)(r) & 0x1Fu) << 8)
+#define KW_IMG_NODE_FEATURE(f)  ((unsigned)(f) & 0x1Fu)
+
+/* AXI4-Lite responses */
+#define KW_RESP_OKAY            0u
+#define KW_RESP_SLVERR          2u
 
 /* Record fields (128-bit record as two 64-bit halves, hi = bits 127:64) */
 #define KW_REC_SEQUENCE(lo)     (((lo) >> 35) & 0x1FFFFFFFull)

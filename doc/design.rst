@@ -212,6 +212,46 @@ the message. ``kw_ctx`` counts each context's messages between the two and repor
 the old context's count is zero after the flip, allowing for the acceptances still in its input
 register.
 
+The scan and the swap
+~~~~~~~~~~~~~~~~~~~~~
+
+An ARM moves ``kw_ctx`` from ``IDLE`` to ``SCANNING``. It requests the shadow copy on the readback
+bus, four words per cycle in address order, 1,536 requests in all, and the answers return as scan
+beats two cycles later. ``kw_ctx_crc`` folds each 128-bit beat into the remainder in one cycle. The
+fold is linear, so it is written as a constant 32 x 160 matrix that a function derives at
+elaboration from the bit-serial definition. Every remainder bit is then one balanced XOR tree, and an
+assertion compares the matrix with the serial fold on every beat. ``kw_ctx_check`` walks the same
+beats. For the pool it carries the previous entry (valid, feature, rank, threshold) and one seen bit
+per feature across beats and checks the four entries of a beat as a chain. For the types it keeps
+the current type's key and trigger ends and judges the type after its last descriptor word. The
+verdict is ready in the cycle after the last beat, and a pass flips ``ACTIVE`` at the next edge.
+
+Register access
+---------------
+
+``kw_axil_slave`` holds one write address, one write data and one read address, each with its own
+ready, and hands one access at a time to ``kw_csr`` as ``regq_t``. It starts a write only when the
+previous write response has been taken, a read only when the previous read response has been taken,
+and a write first when both could start. A write with a partial ``wstrb`` is answered with SLVERR in
+the slave and never reaches the registers. ``kw_csr`` answers local registers in the next cycle and
+forwards the context registers and the shadow window to ``kw_ctx``, ``INST_CAM`` reads to
+``kw_instcam`` and ``INST_ACT`` reads to ``kw_state``, waiting for their ``regd_t``, ``camd_t`` or
+``actd_t``. Only one access is open at a time, so there is no ordering to keep between the units.
+
+The 21 counters are 64-bit registers that add the event counts of their cycle. A ``LO`` read
+returns the low half as it stood before that cycle's increment and copies the high half into the one
+shared snapshot that every ``HI`` read returns.
+
+Reset
+-----
+
+``kw_reset_sync`` asserts the internal reset asynchronously and releases it after two flops. Every
+unit resets its control state with it. Configuration, the model copies, ``INST_ACT``, the CAM keys
+and the datapath registers that only carry values are not reset, and every valid bit that guards
+them is. The port readies are registers that reset low and go high at the first edge after the
+release, so no port can take a transfer while the reset is asserted or in the edge that releases
+it. ``kw_top`` asserts this for every port.
+
 Live tables
 -----------
 

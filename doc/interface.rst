@@ -12,17 +12,23 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk`` (360 MHz), and one reset, ``rst_n``, which is asynchronous and
-active low. The block releases its internal reset two rising edges of ``clk`` after ``rst_n`` rises.
-There is no other clock domain, so a reset always resets the whole block.
+active low. The internal reset is asserted as soon as ``rst_n`` falls and is released at the second
+rising edge of ``clk`` at which ``rst_n`` is high. There is no other clock domain, so a reset always
+resets the whole block.
 
 While the internal reset is asserted, no port accepts or presents a transfer: ``s_axis_tready``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
-``m_dec_valid``, ``m_log_tvalid`` and ``irq`` are all low. A transfer can be made in the first cycle
-in which the ready signal is high again.
+``m_dec_valid``, ``m_log_tvalid`` and ``irq`` are all low. ``s_axis_tready``, ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` rise together at the next edge, the third at which
+``rst_n`` is high, so the earliest transfer on these channels is at the fourth such edge. A valid
+signal that is already high then is transferred at that edge.
 
 A reset discards every frame, message and record in flight, and every log entry. The first beat
-transferred on ``s_axis`` after reset is taken as the first beat of a frame. The table lists what
-the reset does to the visible state.
+transferred on ``s_axis`` after reset is taken as the first beat of a frame, so the rest of a frame
+cut by the reset is parsed as a frame of its own. An AXI4-Lite access that is open when the
+reset begins gets no response. If it is a write to ``SHADOW`` or ``INST_ACT``, which the
+reset keeps, it may or may not have taken effect. The table lists what the reset does to the
+visible state.
 
 .. list-table:: State after reset
    :header-rows: 1
@@ -44,7 +50,10 @@ the reset does to the visible state.
    * - Context image, both copies
      - kept, undefined after power-up
    * - Context control
-     - ``ACTIVE`` = 0, no valid model, state ``IDLE``, ``CTX_CRC_EXPECT`` = 0, ``CTX_SWAP_SEQ`` = 0
+     - ``ACTIVE`` = 0, no valid model, state ``IDLE``, ``CTX_CRC_EXPECT`` = 0, ``CTX_SWAP_SEQ`` = 0,
+       ``CTX_CRC_SEEN`` = 0, whether the reset came during a scan, while draining or in ``IDLE``
+   * - ``INST_CAM`` staging key, ``INST_ACT`` staging ``BUY``
+     - 0
 
 After a reset no model is valid, so every accepted message is dropped as "no model" until the first
 successful swap. Because both image copies survive the reset, you can arm the copy you loaded
@@ -497,9 +506,8 @@ of the old context.
 To roll back, write ``CTX_CRC_EXPECT`` with the old image's CRC and ``CTX_ARM`` with 1 without
 writing the shadow. The old copy is scanned and swapped in the same way.
 
-While ``STATE`` is not ``IDLE``, a read or write of the ``SHADOW`` window, a write of
-``CTX_CRC_EXPECT`` and every write of ``CTX_ARM``, whatever bit 0 holds, get SLVERR and change
-nothing. In ``IDLE``, a write of ``CTX_ARM`` with bit 0 clear does nothing.
+While ``STATE`` is not ``IDLE``, the block refuses shadow reads and writes, ``CTX_CRC_EXPECT``
+writes and ``CTX_ARM`` writes, as listed in `Responses`_.
 
 ARM checks
 ~~~~~~~~~~
@@ -512,15 +520,31 @@ ARM checks
    * - 1 (CRC)
      - the computed CRC equals ``CTX_CRC_EXPECT``
    * - 2 (pool)
-     - the valid pool entries of each feature form one run of consecutive indices with ranks 0, 1,
-       2 and so on (so at most 31 entries, because rank 31 is refused), with non-decreasing signed
-       thresholds, and no feature has two runs
+     - the pool rule below holds
    * - 3 (type)
      - in every enabled type, the key and trigger descriptors are enabled, every enabled descriptor
        ends at or after ``TYPE_OFFSET``, the key ends at or before the trigger, and the trigger ends
        at offset 15 or later
-   
+
 The checks are evaluated in the order CRC, pool, type, and the first failure is reported.
+``TYPE_OFFSET`` is the value the register holds at the ARM write.
+
+The pool rule looks at the entries c = 0 to 1023 in index order. Entries without ``VALID`` are
+ignored, whatever their other fields hold. Every valid entry c, of feature f, must meet all of
+these:
+
+* its ``RANK`` is 30 or less;
+* if entry c - 1 is valid and of feature f, ``RANK`` is one more than the ``RANK`` of entry c - 1,
+  and ``THRESHOLD`` is greater than or equal to the ``THRESHOLD`` of entry c - 1, both as signed
+  16-bit numbers;
+* otherwise ``RANK`` is 0 and no entry below c is of feature f with ``VALID`` set.
+
+The valid entries of each feature therefore form one run of consecutive indices, with ranks 0, 1, 2
+and so on, at most 31 entries and non-decreasing thresholds. The rule refuses, for example, a second
+run of a feature (after a gap or after another feature's entries), a run that restarts at rank 0,
+a rank that skips or does not start at 0, a 32nd entry, two runs whose entries interleave, and a
+threshold lower than the one before it. A feature with no valid entry has no run, and equal
+thresholds are allowed.
 
 Live tables
 -----------
@@ -550,8 +574,7 @@ Register map
 
 All registers are 32 bits wide at 4-byte aligned byte addresses. Address bits 1:0 are ignored. A
 write needs ``wstrb`` = 0xF. The table lists every implemented address, and an access to any other
-address gets SLVERR. A write of a read-only register and a write with another ``wstrb`` get SLVERR
-and change nothing. A read of ``CTX_ARM`` returns 0.
+address gets SLVERR. A read of ``CTX_ARM`` returns 0. `Responses`_ lists every SLVERR case.
 
 .. list-table::
    :header-rows: 1
@@ -745,6 +768,59 @@ a consistent 64-bit value.
      - ``LOG_DROPS``
      - records not copied to the log because its FIFO was full
 
+AXI4-Lite access
+~~~~~~~~~~~~~~~~
+
+The slave holds one write address, one write data and one read address. ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are high whenever the matching holding register is empty,
+so an address and its data can arrive in either order and any time apart. The registers serve one
+access at a time, in this order:
+
+* A write is executed once its address and data are both held and the response of the previous
+  write has been transferred.
+* A read is executed once its address is held and the response of the previous read has been
+  transferred.
+* When a write and a read can both be executed in the same cycle, the write goes first.
+
+A write that waits behind a held response keeps its address and data, so ``s_axil_awready`` and
+``s_axil_wready`` stay low until ``s_axil_bready`` takes the earlier response. A read can be
+executed while a write waits in this way and then returns the value from before that write. A held
+read response never blocks a write, and a held write response never blocks a read. Every response
+stays on the bus, unchanged, until it is taken.
+
+For a read and a write of one address, the read returns the written value when its address is
+transferred at or after the edge at which the write's address and data have both been transferred,
+and the responses of all earlier writes have been transferred by that edge. It returns the old value
+when its response is transferred before the write's address or data. Otherwise the order is free.
+
+Responses
+~~~~~~~~~
+
+Every access gets OKAY except those in the table, which get SLVERR. A refused write changes nothing,
+and a refused read returns 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Response
+   * - a read or write of an address that the map does not list, including the fourth word of
+       each ``INST_CAM`` entry (0x0100C + 16i)
+     - SLVERR
+   * - a write with ``wstrb`` other than 0xF, to any address
+     - SLVERR
+   * - a write of a read-only register (``ID``, ``BUILD0``, ``BUILD1``, ``CTX_STATUS``,
+       ``CTX_SWAP_SEQ``, ``CTX_CRC_SEEN``, ``COUNTER[n]``)
+     - SLVERR
+   * - while ``CTX_STATUS.STATE`` is not ``IDLE``: a read or write of ``SHADOW``, a write of
+       ``CTX_CRC_EXPECT``, a write of ``CTX_ARM`` (a second ARM) whatever bit 0 holds
+     - SLVERR
+   * - in ``IDLE``: a write of ``CTX_ARM`` with bit 0 clear
+     - OKAY, no effect
+
+The state that counts is the one when the access is executed. An ARM write moves ``STATE`` to
+``SCANNING`` before its own response, so every access executed after that response sees it.
+
 Log stream
 ----------
 
@@ -769,9 +845,9 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - AXI4-Lite read and write in the same cycle
-     - the slave handles one write and one read at a time; when both are ready together the write
-       takes effect first and the read sees it
+   * - AXI4-Lite read and write of one address
+     - as given in `AXI4-Lite access`_; a write and a read that could both be executed in one
+       cycle go write first
    * - ``INST_CAM`` commit and a lookup of that entry, ``INST_ACT`` write and a lookup of that entry
      - as given in `Live tables`_; inside the stated windows the order is free, but a lookup
        always sees one whole entry, old or new
@@ -780,7 +856,7 @@ Requests that meet
    * - counter read and an increment in the same cycle
      - the read returns the value before the increment
    * - shadow write and ``CTX_ARM``
-     - a shadow write accepted before the ARM write is scanned; once ``STATE`` leaves ``IDLE``,
+     - a shadow write executed before the ARM write is scanned; once ``STATE`` leaves ``IDLE``,
        shadow writes get SLVERR
    * - second ``CTX_ARM`` before ``SWAPPED`` or failure
      - SLVERR, no effect

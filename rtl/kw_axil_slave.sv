@@ -232,6 +232,16 @@ module kw_axil_slave
   ))
   else $error("kw_axil_slave: rvalid dropped or rdata changed before rready");
 
+  // Each holding register is a one-entry queue, open only while it is empty
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |-> !aw_full)
+  else $error("kw_axil_slave: awready high while a write address is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wready |-> !w_full)
+  else $error("kw_axil_slave: wready high while a write data is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> !ar_full)
+  else $error("kw_axil_slave: arready high while a read address is held");
+
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> write_open)
   else $error("kw_axil_slave: write response without a write");
 

@@ -32,9 +32,11 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) \
 # C sources and waivers next to a testbench that its file list does not name
 c_sources = $(filter-out $(shell cat $(1) 2>/dev/null),$(wildcard $(dir $(1))*.c $(dir $(1))*.cc $(dir $(1))*.cpp $(dir $(1))*.vlt))
 
-# Elaboration runs at the layout build. At the shipped size Yosys needs over 7 GB and more than
-# 15 minutes; run it there with ELAB_BUILD=KW_CFG.
+# Elaboration runs at the layout build until the shipped size fits the CI limits below. A run that
+# passes either limit fails. Run the shipped size with ELAB_BUILD=KW_CFG.
 ELAB_BUILD ?= KW_CFG_PNR
+ELAB_TIMEOUT ?= 600
+ELAB_MEMORY_KB ?= 12582912
 
 # Synthesis and layout
 UNIT ?=
@@ -42,6 +44,8 @@ export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feat
 	kw_tree kw_align kw_ctx kw_csr
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
+# Virtual memory cap of every synthesis and layout process, in KB
+SYNTH_MEMORY_KB ?= 20971520
 
 .PHONY: help ci lint elab test sim synth synth-unit pnr clean
 
@@ -51,7 +55,7 @@ help:
 	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
-	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
+	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
 	@echo "make clean               remove $(BUILD_DIR)/"
@@ -63,9 +67,15 @@ lint:
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@echo "elab: Yosys elaboration of kw_top at $(ELAB_BUILD)$(if $(filter KW_CFG_PNR,$(ELAB_BUILD)), (the layout build; the shipped size takes too long for CI)), log in $(BUILD_DIR)/elab/elab.log"
-	@TMPDIR=/tmp KW_BUILD=$(ELAB_BUILD) KW_FILE_LIST=$(FILE_LIST) KW_LOG=$(BUILD_DIR)/elab/elab.log /usr/bin/time -f "elab: %e s, %M KB" \
-		yosys -q -l $(BUILD_DIR)/elab/elab.log -c scripts/elab.tcl
+	@echo "elab: Yosys elaboration of kw_top at $(ELAB_BUILD)$(if $(filter KW_CFG_PNR,$(ELAB_BUILD)), (the layout build; the shipped size does not fit the CI limits yet)), limits $(ELAB_TIMEOUT) s and $(ELAB_MEMORY_KB) KB, log in $(BUILD_DIR)/elab/elab.log"
+	@ulimit -v $(ELAB_MEMORY_KB); \
+	TMPDIR=/tmp KW_BUILD=$(ELAB_BUILD) KW_FILE_LIST=$(FILE_LIST) KW_LOG=$(BUILD_DIR)/elab/elab.log \
+		/usr/bin/time -f "elab: %e s, peak %M KB" timeout $(ELAB_TIMEOUT) \
+		yosys -q -l $(BUILD_DIR)/elab/elab.log -c scripts/elab.tcl || { \
+		status=$$?; \
+		if [[ $$status == 124 ]]; then echo "elab: FAILED, over $(ELAB_TIMEOUT) s"; \
+		else echo "elab: FAILED with status $$status (out of memory under $(ELAB_MEMORY_KB) KB, or a check failed)"; fi; \
+		exit 1; }
 
 # Top-level testbench, one build for every test
 sim: $(SIM_BIN)
@@ -102,18 +112,26 @@ test:
 	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --sim-bin $(SIM_BIN) --jobs $(NPROC) \
 		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
-# Synthesis of the full design, or of one unit with UNIT=
+# Synthesis of every unit at the shipped size, or of one unit with UNIT=. A flat kw_top does not
+# fit the memory of the machines, so the design is synthesized unit by unit with the crossing
+# budgets of syn/kw.sdc.
 synth:
-	@scripts/orfs.sh synth kw_top KW_CFG $(SYN_DIR)/kw_top
+	@failed=""; \
+	for unit in $(KW_UNITS); do \
+		(ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh synth $$unit KW_CFG $(SYN_DIR)/$$unit) || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) scripts/synth_table.py --syn-dir $(SYN_DIR) --out $(SYN_DIR)/table.md $(KW_UNITS) || failed="$$failed table"; \
+	if [[ -n $$failed ]]; then echo "synth: FAILED:$$failed"; exit 1; fi
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=, one of $(KW_UNITS)"; exit 1; }
-	@scripts/orfs.sh synth $(UNIT) KW_CFG $(SYN_DIR)/$(UNIT)
+	@ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh synth $(UNIT) KW_CFG $(SYN_DIR)/$(UNIT)
+	@$(PYTHON) scripts/synth_table.py --syn-dir $(SYN_DIR) $(UNIT)
 
 # Layout of each unit at the layout build
 pnr:
 	@for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
-		scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit || exit 1; \
+		(ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit) || exit 1; \
 	done
 
 clean:

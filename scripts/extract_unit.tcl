@@ -71,5 +71,23 @@ bwmuxmap
 bmuxmap
 demuxmap
 opt_clean
+
+# Count what the flow must find again: flop bits, RAM tiles and memories. A memory is written as an
+# array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond.
+proc selected {selection} {
+  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
+  return [expr {$listed eq "" ? {} : [split $listed "\n"]}]
+}
+set flop_bits 0
+foreach flop [selected {t:$*dff* t:$*dlatch* t:$sr}] {
+  lassign [split $flop /] module cell
+  incr flop_bits [rtlil::get_param -uint $module $cell WIDTH]
+}
+set tiles [llength [selected t:fakeregfile_128x64]]
+set memories [llength [selected {t:$mem* t:$memrd* t:$memwr* t:$meminit*}]]
+set ports [lmap port [selected x:*] {lindex [split $port /] 1}]
+puts "extract: $unit has $flop_bits flop bits, $tiles RAM tiles, $memories memory cells"
+puts "extract: ports [lsort $ports]"
+
 write_verilog -noattr $output
 puts "extract: $unit written to $output"

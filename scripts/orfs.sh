@@ -11,6 +11,7 @@ flow_home=${FLOW_HOME:-/opt/orfs/flow}
 file_list=rtl/kw_top.f
 export TMPDIR=/tmp
 start=$(date +%s)
+time_format="Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB."
 
 say() {
   echo "$mode: [$(($(date +%s) - start)) s] $*"
@@ -21,9 +22,20 @@ if [[ $design == kw_top ]]; then
   sources=$(grep -v -e '^\s*+' -e '^\s*#' "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
 else
   say "extracting $design from kw_top at $build"
-  KW_UNIT=$design KW_BUILD=$build KW_OUTPUT="$work/$design.v" KW_FILE_LIST=$file_list \
-    FLOW_HOME=$flow_home \
-    yosys -q -l "$work/extract.log" -c scripts/extract_unit.tcl
+  KW_UNIT=$design KW_BUILD=$build KW_OUTPUT="$work/$design.new.v" KW_FILE_LIST=$file_list \
+    FLOW_HOME=$flow_home /usr/bin/time -o "$work/extract.time" -f "$time_format" \
+    yosys -q -l "$work/extract.log" -c scripts/extract_unit.tcl || {
+    tail -5 "$work/extract.log"
+    say "FAILED in extraction"
+    exit 1
+  }
+
+  # Keep the old netlist when nothing changed, so ORFS finds its synthesis up to date
+  if cmp -s "$work/$design.new.v" "$work/$design.v"; then
+    rm "$work/$design.new.v"
+  else
+    mv "$work/$design.new.v" "$work/$design.v"
+  fi
   sources="$work/$design.v"
 fi
 
@@ -44,12 +56,14 @@ say "netlist $netlist"
 
 # Time it at the slow corner
 KW_UNIT=$design KW_NETLIST=$netlist KW_ROOT=$root FLOW_HOME=$flow_home KW_REPORT="$work/timing.rpt" \
-  sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1 || {
-  tail -20 "$work/sta.log"
-  say "FAILED in OpenSTA"
-  exit 1
-}
+  KW_STAGES="$work/stages.txt" sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1 ||
+  sta_failed=1
 grep -E "^synth:" "$work/sta.log" | sed "s/^synth:/$mode:/" || true
+if [[ -n ${sta_failed:-} ]]; then
+  grep -E "^Error" "$work/sta.log" | head -5 || true
+  say "FAILED in OpenSTA, log in $work/sta.log"
+  exit 1
+fi
 stat="$work/reports/asap7/$design/base/synth_stat.txt"
 if [[ -f $stat ]]; then
   cells=$(awk '$NF == "cells" {print $1; exit}' "$stat")

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Synthesis results table"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PERIOD_PS = 2780
+EDGES = [f"E{n}" for n in range(11)]
+CROSSINGS = ["cam_to_state_ram", "node_to_tree", "tree_to_align"]
+TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+
+
+def fail(message):
+    print(f"synth: FAILED, {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return path.read_text()
+
+
+# Sum the run time and take the peak memory of the Yosys steps
+def yosys_usage(unit_dir, unit):
+    seconds = 0.0
+    peak_kb = 0
+    logs = [unit_dir / "extract.time"] if unit != "kw_top" else []
+    logs += [unit_dir / "logs/asap7" / unit / "base" / name
+             for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log")]
+    for log in logs:
+        match = TIME_LINE.search(read(log))
+        if not match:
+            fail(f"no time line in {log}")
+        hours, minutes, secs, kb = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(kb))
+    return seconds, peak_kb
+
+
+def unit_figures(unit_dir, unit):
+    stat = read(unit_dir / "reports/asap7" / unit / "base/synth_stat.txt")
+    cells = re.search(r"^\s*(\d+)\s+[\d.E+-]*\s*cells$", stat, re.MULTILINE)
+    area = re.search(r"Chip area for (?:top )?module '\\?\S+': ([\d.]+)", stat)
+    counts = re.search(r"^synth: (\d+) flops, (\d+) RAM tiles$", read(unit_dir / "sta.log"), re.MULTILINE)
+    if not (cells and area and counts):
+        fail(f"cell count, area or flop count not found for {unit}")
+    seconds, peak_kb = yosys_usage(unit_dir, unit)
+    return {
+        "cells": int(cells.group(1)),
+        "area": float(area.group(1)),
+        "flops": int(counts.group(1)),
+        "tiles": int(counts.group(2)),
+        "seconds": seconds,
+        "peak_gb": peak_kb / 1024 / 1024,
+    }
+
+
+# Read the groups that syn/sta.tcl wrote, one line each: group, pattern, slack and endpoint
+def unit_groups(unit_dir, unit):
+    groups = []
+    for line in read(unit_dir / "stages.txt").splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] == "all":
+            groups.append(("all", "", float(fields[1]), "", unit))
+        elif len(fields) == 4 and (fields[0] in EDGES or fields[0] in CROSSINGS):
+            groups.append((fields[0], fields[1], float(fields[2]), fields[3], unit))
+        else:
+            fail(f"unparsed line in {unit_dir / 'stages.txt'}: {line}")
+    return groups
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--syn-dir", required=True, type=Path)
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    figures = {}
+    groups = []
+    for unit in args.units:
+        unit_dir = args.syn_dir / unit
+        figures[unit] = unit_figures(unit_dir, unit)
+        groups += unit_groups(unit_dir, unit)
+
+    lines = ["| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) | Yosys time (s) |",
+             "|---|---:|---:|---:|---:|---:|---:|---:|"]
+    for unit in args.units:
+        unit_wns = min(g[2] for g in groups if g[4] == unit and g[0] == "all")
+        f = figures[unit]
+        lines.append(f"| `{unit}` | {f['cells']:,} | {f['flops']:,} | {f['tiles']} | {f['area']:,.0f} | "
+                     f"{unit_wns:.0f} | {f['peak_gb']:.1f} | {f['seconds']:.0f} |")
+    total = {key: sum(f[key] for f in figures.values()) for key in ("cells", "flops", "tiles", "area", "seconds")}
+    lines.append(f"| total | {total['cells']:,} | {total['flops']:,} | {total['tiles']} | {total['area']:,.0f} | | "
+                 f"{max(f['peak_gb'] for f in figures.values()):.1f} | {total['seconds']:.0f} |")
+
+    # Worst group of each stage boundary and crossing over every unit
+    lines += ["", f"| Boundary | Worst setup slack (ps) at {PERIOD_PS} ps | Unit | Endpoint |", "|---|---:|---|---|"]
+    missing = []
+    for name in EDGES + CROSSINGS:
+        rows = [g for g in groups if g[0] == name]
+        if not rows:
+            missing.append(name)
+            continue
+        worst = min(rows, key=lambda g: g[2])
+        lines.append(f"| {name} | {worst[2]:.0f} | `{worst[4]}` | `{worst[3]}` |")
+
+    table = "\n".join(lines)
+    print(table)
+    if args.out:
+        args.out.write_text(table + "\n")
+    # A boundary that no unit reported is a failure only when every unit of the design was read
+    if missing and set(args.units) >= {"kw_ingress", "kw_msgsplit", "kw_extract", "kw_instcam", "kw_state",
+                                        "kw_feature", "kw_binner", "kw_node", "kw_tree", "kw_align"}:
+        fail(f"no group for {', '.join(missing)}")
+    for name in missing:
+        print(f"synth: {name} not reported, its units were not synthesized")
+
+
+if __name__ == "__main__":
+    main()

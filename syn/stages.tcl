@@ -1,0 +1,62 @@
+# Stage boundaries of the trigger slot
+
+# Each row gives an edge of the stage table in the design document, a unit, and the timing
+# endpoints in that unit's netlist that the edge loads: register data pins by instance name, and
+# output ports whose far register is loaded at that edge. Patterns are Tcl string match patterns on
+# the flattened names that the unit netlist keeps from the RTL. A flop named reg_q[3] is matched by
+# reg_q*, and a register of an instance inside the unit by u_instance.*reg_q*. Every pattern must
+# match at least one endpoint, so a renamed register stops the report instead of dropping a stage.
+# Synthesis merges flops with the same input and may name a flop after another net that it drives,
+# so a pattern names a register that keeps its own name, and * stands for a unit whose registers
+# are all loaded at one edge.
+#
+# A port that carries fields of two edges (split_o) is counted at the earlier one.
+set kw_stage_map {
+  E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
+  E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
+                 address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
+                 live_q* tag_q*} {beat_o*}
+  E1 kw_msgsplit {*} {split_o*}
+  E1 kw_extract {u_table.*entry_q* u_table.*held_* window_e1*} {}
+  E2 kw_extract {slot_o* key_o* select_o* gather_q* window_o*} {}
+  E3 kw_extract {field_o*} {slot_o* key_o* window_o* select_o*}
+  E3 kw_instcam {slot_o*} {}
+  E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_state_ram.read_row_q*
+               u_act_lookup_ram.read_row_q* u_state_ram.*/raddr_in* u_state_ram.*/ren_in
+               u_act_lookup_ram.*/raddr_in* u_act_lookup_ram.*/ren_in} {}
+  E3 kw_feature {lane_valid_e3* map_present_e3* overflow_e3* lane_feature_e3* lane_source_e3*
+                 map_lane_e3* context_e3*} {}
+  E4 kw_extract {} {field_o*}
+  E4 kw_instcam {} {slot_o*}
+  E4 kw_state {words_q* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
+  E4 kw_feature {lane_valid_e4* map_present_e4* map_lane_e4* lane_feature_e4* difference_e4*
+                 state_e4* word_e4* shift_e4*} {map_o*}
+  E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
+               update_carry_q*} {slot_o* words_o*}
+  E5 kw_feature {lane_valid_e5* lane_feature_e5* value_e5* slot_o*} {}
+  E5 kw_binner {select_present_q* map_present_q* select_lane_q* map_lane_q*} {}
+  E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
+  E6 kw_feature {} {lane_o* slot_o*}
+  E6 kw_binner {bin_present_q* bin_q* slot_o*} {}
+  E7 kw_state {written_valid_q* written_index_q* written_words_q* u_state_ram.*/wdata_in*
+               u_state_ram.*/waddr_in* u_state_ram.*/wen_in} {}
+  E7 kw_binner {} {bin_o* slot_o*}
+  E7 kw_node {bank_even_q* bank_odd_q*} {}
+  E7 kw_tree {leaf_q* slot_leaf_q*} {}
+  E8 kw_tree {sum_q* carry_q* slot_o*} {}
+  E9 kw_tree {} {slot_o*}
+  E9 kw_align {m_dec_valid* m_dec_data*} {}
+  E10 kw_align {} {m_dec_valid m_dec_data*}
+}
+
+# The deliberate combinational crossings, timed in each unit against the budget that the
+# constraints give its side: paths to the producer's output ports and from the consumer's input
+# ports.
+set kw_crossing_map {
+  cam_to_state_ram kw_instcam to {ram_read_o*}
+  cam_to_state_ram kw_state from {ram_read_i*}
+  node_to_tree kw_node to {dirs_o*}
+  node_to_tree kw_tree from {dirs_i*}
+  tree_to_align kw_tree to {score_o*}
+  tree_to_align kw_align from {score_i*}
+}

@@ -9,7 +9,10 @@ from pathlib import Path
 PERIOD_PS = 2780
 EDGES = [f"E{n}" for n in range(11)]
 CROSSINGS = ["cam_to_state_ram", "node_to_tree", "tree_to_align"]
-TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+DATAPATH = {"kw_ingress", "kw_msgsplit", "kw_extract", "kw_instcam", "kw_state", "kw_feature",
+            "kw_binner", "kw_node", "kw_tree", "kw_align"}
+TIME_LINE = re.compile(
+    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
 
 
 def fail(message):
@@ -44,7 +47,8 @@ def unit_figures(unit_dir, unit):
     stat = read(unit_dir / "reports/asap7" / unit / "base/synth_stat.txt")
     cells = re.search(r"^\s*(\d+)\s+[\d.E+-]*\s*cells$", stat, re.MULTILINE)
     area = re.search(r"Chip area for (?:top )?module '\\?\S+': ([\d.]+)", stat)
-    counts = re.search(r"^synth: (\d+) flops, (\d+) RAM tiles$", read(unit_dir / "sta.log"), re.MULTILINE)
+    counts = re.search(r"^synth: (\d+) flops, (\d+) RAM tiles$", read(unit_dir / "sta.log"),
+                       re.MULTILINE)
     if not (cells and area and counts):
         fail(f"cell count, area or flop count not found for {unit}")
     seconds, peak_kb = yosys_usage(unit_dir, unit)
@@ -86,19 +90,24 @@ def main():
         figures[unit] = unit_figures(unit_dir, unit)
         groups += unit_groups(unit_dir, unit)
 
-    lines = ["| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) | Yosys time (s) |",
+    lines = ["| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) "
+             "| Yosys time (s) |",
              "|---|---:|---:|---:|---:|---:|---:|---:|"]
     for unit in args.units:
         unit_wns = min(g[2] for g in groups if g[4] == unit and g[0] == "all")
         f = figures[unit]
-        lines.append(f"| `{unit}` | {f['cells']:,} | {f['flops']:,} | {f['tiles']} | {f['area']:,.0f} | "
-                     f"{unit_wns:.0f} | {f['peak_gb']:.1f} | {f['seconds']:.0f} |")
-    total = {key: sum(f[key] for f in figures.values()) for key in ("cells", "flops", "tiles", "area", "seconds")}
-    lines.append(f"| total | {total['cells']:,} | {total['flops']:,} | {total['tiles']} | {total['area']:,.0f} | | "
-                 f"{max(f['peak_gb'] for f in figures.values()):.1f} | {total['seconds']:.0f} |")
+        lines.append(f"| `{unit}` | {f['cells']:,} | {f['flops']:,} | {f['tiles']} "
+                     f"| {f['area']:,.0f} | {unit_wns:.0f} | {f['peak_gb']:.1f} "
+                     f"| {f['seconds']:.0f} |")
+    total = {key: sum(f[key] for f in figures.values())
+             for key in ("cells", "flops", "tiles", "area", "seconds")}
+    peak = max(f["peak_gb"] for f in figures.values())
+    lines.append(f"| total | {total['cells']:,} | {total['flops']:,} | {total['tiles']} "
+                 f"| {total['area']:,.0f} | | {peak:.1f} | {total['seconds']:.0f} |")
 
     # Worst group of each stage boundary and crossing over every unit
-    lines += ["", f"| Boundary | Worst setup slack (ps) at {PERIOD_PS} ps | Unit | Endpoint |", "|---|---:|---|---|"]
+    lines += ["", f"| Boundary | Worst setup slack (ps) at {PERIOD_PS} ps | Unit | Endpoint |",
+              "|---|---:|---|---|"]
     missing = []
     for name in EDGES + CROSSINGS:
         rows = [g for g in groups if g[0] == name]
@@ -113,11 +122,10 @@ def main():
     if args.out:
         args.out.write_text(table + "\n")
     # A boundary that no unit reported is a failure only when every unit of the design was read
-    if missing and set(args.units) >= {"kw_ingress", "kw_msgsplit", "kw_extract", "kw_instcam", "kw_state",
-                                        "kw_feature", "kw_binner", "kw_node", "kw_tree", "kw_align"}:
+    if missing and set(args.units) >= DATAPATH:
         fail(f"no group for {', '.join(missing)}")
-    for name in missing:
-        print(f"synth: {name} not reported, its units were not synthesized")
+    if missing:
+        print(f"synth: {', '.join(missing)} not reported, because their units were not read")
 
 
 if __name__ == "__main__":

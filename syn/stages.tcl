@@ -1,34 +1,34 @@
 # Stage boundaries of the trigger slot
 
-# Each row gives an edge of the stage table in the design document, a unit, and the timing
-# endpoints in that unit's netlist that the edge loads: register data pins by instance name, and
-# output ports whose far register is loaded at that edge. Patterns are Tcl string match patterns on
-# the flattened names that the unit netlist keeps from the RTL. A flop named reg_q[3] is matched by
-# reg_q*, and a register of an instance inside the unit by u_instance.*reg_q*. Every pattern must
-# match at least one endpoint, so a renamed register stops the report instead of dropping a stage.
-# Synthesis merges flops with the same input and may name a flop after another net that it drives,
-# so a pattern names a register that keeps its own name, and * stands for a unit whose registers
-# are all loaded at one edge.
+# Each row gives an edge of the table in Stage budget of the Kawau-GBDT design, a unit, and the
+# timing endpoints in that unit's netlist that the edge loads: register data pins by instance name,
+# and output ports whose far register is loaded at that edge. Patterns are Tcl string match
+# patterns on the flattened names that the unit netlist keeps from the RTL. A flop named reg_q[3]
+# is matched by reg_q*, and a register of an instance inside the unit by u_instance.*reg_q*.
 #
-# A port that carries fields of two edges (split_o) is counted at the earlier one.
+# Every pattern must match at least one endpoint, so a renamed register stops the report instead of
+# dropping a stage. Synthesis merges flops with the same input and may name a flop after another
+# net that it drives, so a pattern names a register that keeps its own name, and * stands for a
+# unit whose registers are all loaded at one edge. A port that carries fields of two edges
+# (split_o) is counted at the earlier one.
 set kw_stage_map {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
                  address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
                  live_q* tag_q*} {beat_o*}
   E1 kw_msgsplit {*} {split_o*}
-  E1 kw_extract {u_table.*entry_q* u_table.*held_* window_e1*} {}
+  E1 kw_extract {*entry* u_table.*held_* window_e1*} {}
   E2 kw_extract {slot_o* key_o* select_o* gather_q* window_o*} {}
   E3 kw_extract {field_o*} {slot_o* key_o* window_o* select_o*}
   E3 kw_instcam {slot_o*} {}
-  E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_state_ram.read_row_q*
-               u_act_lookup_ram.read_row_q* u_state_ram.*/raddr_in* u_state_ram.*/ren_in
-               u_act_lookup_ram.*/raddr_in* u_act_lookup_ram.*/ren_in} {}
+  E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
+               u_state_ram.*/raddr_in* u_state_ram.*/ren_in u_act_lookup_ram.*/raddr_in*
+               u_act_lookup_ram.*/ren_in} {}
   E3 kw_feature {lane_valid_e3* map_present_e3* overflow_e3* lane_feature_e3* lane_source_e3*
                  map_lane_e3* context_e3*} {}
   E4 kw_extract {} {field_o*}
   E4 kw_instcam {} {slot_o*}
-  E4 kw_state {words_q* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
+  E4 kw_state {words_* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
   E4 kw_feature {lane_valid_e4* map_present_e4* map_lane_e4* lane_feature_e4* difference_e4*
                  state_e4* word_e4* shift_e4*} {map_o*}
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*

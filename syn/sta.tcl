@@ -103,7 +103,7 @@ foreach {edge map_unit registers ports} $kw_stage_map {
     kw_group $stages "$edge $pattern" [list -to $pins]
   }
   foreach pattern $ports {
-    kw_group $stages "$edge $pattern" [list -to [get_ports -quiet $pattern]]
+    kw_group $stages "$edge out:$pattern" [list -to [get_ports -quiet $pattern]]
   }
 }
 foreach {crossing map_unit direction ports} $kw_crossing_map {
@@ -111,7 +111,8 @@ foreach {crossing map_unit direction ports} $kw_crossing_map {
     continue
   }
   foreach pattern $ports {
-    kw_group $stages "$crossing $pattern" [list -$direction [get_ports -quiet $pattern]]
+    set side [expr {$direction eq "to" ? "out" : "in"}]
+    kw_group $stages "$crossing $side:$pattern" [list -$direction [get_ports -quiet $pattern]]
   }
 }
 

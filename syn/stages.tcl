@@ -9,8 +9,9 @@
 # Every pattern must match at least one endpoint, so a renamed register stops the report instead of
 # dropping a stage. Synthesis merges flops with the same input and may name a flop after another
 # net that it drives, so a pattern names a register that keeps its own name, and * stands for a
-# unit whose registers are all loaded at one edge. A port that carries fields of two edges
-# (split_o) is counted at the earlier one.
+# unit whose registers are all loaded at one edge. kw_feature names its stage registers by edge
+# (value_e5), and a registered output is matched by its port name. A port that carries fields of
+# two edges (split_o) is counted at the earlier one.
 set kw_stage_map {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
@@ -24,16 +25,14 @@ set kw_stage_map {
   E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
                u_state_ram.*/raddr_in* u_state_ram.*/ren_in u_act_lookup_ram.*/raddr_in*
                u_act_lookup_ram.*/ren_in} {}
-  E3 kw_feature {lane_valid_e3* map_present_e3* overflow_e3* lane_feature_e3* lane_source_e3*
-                 map_lane_e3* context_e3*} {}
+  E3 kw_feature {*_e3*} {}
   E4 kw_extract {} {field_o*}
   E4 kw_instcam {} {slot_o*}
   E4 kw_state {words_* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
-  E4 kw_feature {lane_valid_e4* map_present_e4* map_lane_e4* lane_feature_e4* difference_e4*
-                 state_e4* word_e4* shift_e4*} {map_o*}
+  E4 kw_feature {*_e4* map_o*} {map_o*}
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
                update_carry_q*} {slot_o* words_o*}
-  E5 kw_feature {lane_valid_e5* lane_feature_e5* value_e5* slot_o*} {}
+  E5 kw_feature {*_e5* lane_o* slot_o*} {}
   E5 kw_binner {select_present_q* map_present_q* select_lane_q* map_lane_q*} {}
   E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
   E6 kw_feature {} {lane_o* slot_o*}

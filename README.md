@@ -48,7 +48,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy an
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
-| `make synth` | ASAP7 synthesis and a timing report of the full design (not in CI) |
+| `make synth` | ASAP7 synthesis of every unit at full size and a timing table per stage (not in CI) |
 | `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
 
 The build is chosen with one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`. `KW_CFG` is the
@@ -68,7 +68,41 @@ given), with the full-size build `KW_CFG`.
 | 1,000 swaps under full load lose no message | `swap_under_load` | 60 swaps in CI (51 at edge 200,000 and all records checked); 1,000 swaps not yet run |
 | Retract exactly 4 cycles after the errored last beat | `retract` | every retract at E + 4, suppressed outcomes counted |
 
-Timing at 2.78 ns and layout have not been measured by `make synth` or `make pnr` yet.
+### Synthesis
+
+`make synth` synthesizes every unit of the shipped build on its own with the ORFS flow on ASAP7
+and times each netlist with OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. A flat
+`kw_top` is not synthesized, because @FLAT@. Each unit is elaborated inside `kw_top`, so its
+struct ports have their full-size widths. A registered unit port is given a fifth of the period
+on each side, and the three unit outputs that are not registered share one period with the unit
+that they drive, as `syn/kw.sdc` states. The timing is before placement (ideal clock, no wire
+load), and only data pins and outputs are checked, because the reset net is not buffered yet.
+`make synth-unit UNIT=<unit>` runs one unit, and each table below is printed by
+`scripts/synth_table.py` and written to `build/syn/table.md`.
+
+@UNITS@
+
+The columns are:
+
+- Cells: standard cells and RAM tiles in the synthesized netlist.
+- Flops: flip-flops in the netlist, after synthesis has removed those with a constant or unused
+  output and merged those with the same input.
+- Area: cell and RAM tile area in square micrometres, before placement.
+- Worst slack: the worst setup slack of any path in the unit.
+- Yosys peak and time: the largest resident memory and the summed wall time of the three Yosys
+  steps (unit extraction, ORFS canonicalization, ORFS synthesis), on an 8-core machine shared with
+  other jobs.
+
+The second table gives the worst setup slack of each edge of the stage table in the design
+document (doc/design.rst, Stage budget), over every unit. A row covers the paths that end at the
+registers loaded at that edge, including the paths from the unit's inputs, and the paths to the
+unit outputs whose far register is loaded at that edge. `syn/stages.tcl` maps each edge to
+registers by name, and a name that matches nothing stops the report. The crossing rows give the
+worse of the two sides of each combinational crossing, each against its share of the period.
+
+@STAGES@
+
+@NOTES@
 
 ## Known issues
 

@@ -112,9 +112,9 @@ test:
 	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --sim-bin $(SIM_BIN) --jobs $(NPROC) \
 		$(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
-# Synthesis of every unit at the shipped size, or of one unit with UNIT=. A flat kw_top does not
-# fit the memory of the machines, so the design is synthesized unit by unit with the crossing
-# budgets of syn/kw.sdc.
+# Synthesis of every unit at the shipped size, or of one unit with UNIT=. The design is synthesized
+# unit by unit with the crossing budgets of syn/kw.sdc, because the largest units already take
+# ABC more than an hour on their own.
 synth:
 	@failed=""; \
 	for unit in $(KW_UNITS); do \

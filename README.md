@@ -72,15 +72,27 @@ given), with the full-size build `KW_CFG`.
 
 `make synth` synthesizes every unit of the shipped build on its own with the ORFS flow on ASAP7
 and times each netlist with OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. A flat
-`kw_top` is not synthesized, because @FLAT@. Each unit is elaborated inside `kw_top`, so its
+`kw_top` is not synthesized, because `kw_node` and `kw_tree` already keep ABC busy for more than
+an hour on their own (see Known issues). Each unit is elaborated inside `kw_top`, so its
 struct ports have their full-size widths. A registered unit port is given a fifth of the period
 on each side, and the three unit outputs that are not registered share one period with the unit
 that they drive, as `syn/kw.sdc` states. The timing is before placement (ideal clock, no wire
 load), and only data pins and outputs are checked, because the reset net is not buffered yet.
-`make synth-unit UNIT=<unit>` runs one unit, and each table below is printed by
-`scripts/synth_table.py` and written to `build/syn/table.md`.
+`make synth-unit UNIT=<unit>` runs one unit. `scripts/synth_table.py` prints the tables below, and
+`make synth` also writes them to `build/syn/table.md`.
 
-@UNITS@
+| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) | Yosys time (s) |
+|---|---:|---:|---:|---:|---:|---:|---:|
+| `kw_ingress` | 8,366 | 2,078 | 0 | 1,413 | 417 | 0.2 | 57 |
+| `kw_msgsplit` | 2,477 | 258 | 0 | 308 | 962 | 0.2 | 20 |
+| `kw_extract` | 97,124 | 10,111 | 0 | 11,537 | 198 | 0.5 | 2385 |
+| `kw_instcam` | 121,594 | 16,808 | 0 | 16,344 | -5 | 0.4 | 1114 |
+| `kw_state` | 38,812 | 4,848 | 20 | 10,556 | 397 | 0.3 | 220 |
+| `kw_feature` | 138,265 | 5,146 | 0 | 14,586 | 675 | 0.5 | 1139 |
+| `kw_align` | 22,803 | 3,856 | 0 | 3,052 | 720 | 0.2 | 68 |
+| `kw_ctx` | 4,771 | 511 | 0 | 679 | 417 | 0.2 | 44 |
+| `kw_csr` | 15,084 | 2,725 | 0 | 2,185 | 1558 | 0.2 | 111 |
+| total | 449,296 | 46,341 | 20 | 60,659 | | 0.5 | 5159 |
 
 The columns are:
 
@@ -100,9 +112,26 @@ unit outputs whose far register is loaded at that edge. `syn/stages.tcl` maps ea
 registers by name, and a name that matches nothing stops the report. The crossing rows give the
 worse of the two sides of each combinational crossing, each against its share of the period.
 
-@STAGES@
+| Boundary | Worst setup slack (ps) at 2780 ps | Unit | Endpoint |
+|---|---:|---|---|
+| E0 | 2144 | `kw_ingress` | `tvalid_q$_DFF_PN0_/D` |
+| E1 | 417 | `kw_ingress` | `checksum_q[16]$_DFFE_PN0P_/D` |
+| E2 | 389 | `kw_extract` | `gather_q[74]$_DFF_PN0_/D` |
+| E3 | 397 | `kw_state` | `read_entry_valid_q$_DFF_PN0_/D` |
+| E4 | 1069 | `kw_feature` | `difference_e4[984]$_DFF_P_/D` |
+| E5 | 684 | `kw_feature` | `lane_o[156]$_DFF_P_/D` |
+| E6 | 1745 | `kw_state` | `pending_words_q[255]$_DFFE_PP_/D` |
+| E7 | 1924 | `kw_state` | `written_index_q[2]$_DFF_PN0_/D` |
+| E9 | 720 | `kw_align` | `m_dec_data[4]$_DFFE_PN0P_/D` |
+| E10 | 2005 | `kw_align` | `m_dec_data[2]` |
+| cam_to_state_ram | -5 | `kw_instcam` | `ram_read_o[1]` |
+| tree_to_align | 720 | `kw_align` | `m_dec_data[4]$_DFFE_PN0P_/D` |
 
-@NOTES@
+The figures come from `make synth-unit` runs of each unit on this repository. `kw_node`,
+`kw_tree` and `kw_binner` have no row (see Known issues), so rows E5 to E9 leave them out, and E8
+and the node to tree crossing have no figure. The only failing row is the CAM side of the CAM to state RAM
+crossing, which misses its 1,830 ps share by 5 ps, and the state RAM side of that crossing has
+397 ps to spare.
 
 ## Known issues
 
@@ -112,8 +141,9 @@ worse of the two sides of each combinational crossing, each against its share of
 | `binner` unit testbench fails | It stops at its first slot on the `kw_binner` assertion that a lane has more than one run boundary. The cause is not found. Every top-level test exercises `kw_binner` and passes. Its build takes over 20 minutes, so `make test` lists it as a known issue without building it, and `make test TEST=binner` runs it. |
 | `latency_soak` runs 20,000 messages in CI | The full 200,000-message run takes about 13 minutes. Remove `+SIZE=20000` from its line of `dv/tests/tests.txt` to run it. |
 | `swap_under_load` at 1,000 swaps not run | CI runs 60 swaps. The full run needs `+SWAPS=1000` on its line of `dv/tests/tests.txt`. |
-| Timing not closed | No stage has been timed with `make synth` or `make synth-unit`. `kw_binner` writes per-comparator results from procedural loops, which Yosys flattens into a netlist that grows with the square of the comparator count, so the full-size synthesis does not finish. |
+| Timing not closed | Before placement `kw_instcam` misses its share of the CAM to state RAM crossing by 5 ps, on the path from the key byte select through the 256 compares and the encoder to `ram_read_o`. Every other unit that has been synthesized meets 2.78 ns. |
+| `kw_node`, `kw_tree` and `kw_binner` not synthesized at full size | `make synth-unit UNIT=kw_node` was stopped after 64 minutes of ABC mapping (its canonicalization needed 3.5 GB), and `make synth-unit UNIT=kw_tree` was stopped by a one-hour limit while ABC was still mapping. `kw_binner` writes per-comparator results from procedural loops, which Yosys flattens into a netlist that grows with the square of the comparator count, and its full-size synthesis has not been run to the end. `make synth` therefore fails, and the stage rows E5 to E9 and the node to tree crossing lack these units. |
 | Layout not run | `make pnr` exists but has not been run. |
-| `make elab` checks the layout build | At the shipped size Yosys needs more than 7 GB for elaboration. `make elab ELAB_BUILD=KW_CFG` runs the full size on a larger machine. |
+| `make elab` checks the layout build | At the layout build the elaboration takes 56 s and 0.5 GB. At the shipped size Yosys needs more than 7 GB, and the run could not be measured on a shared 23 GB machine. `make elab` fails a run that takes more than 600 s or 12 GB (`ELAB_TIMEOUT`, `ELAB_MEMORY_KB`). Once `make elab ELAB_BUILD=KW_CFG` passes within them, setting `ELAB_BUILD ?= KW_CFG` in the Makefile makes CI check the shipped size. |
 | No coverage, proof or mutant runs | The `coverage`, `formal` and `mutants` targets are not written yet. |
 | CI takes longer than ten minutes | `.ci/run` took 1,244 s on 8 cores, most of it the full-size Verilator build (about 13 minutes). |

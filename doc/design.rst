@@ -231,6 +231,28 @@ these three rows that matches its index, so a key can be matched in the cycle ri
 previous message's last slot. A read of the address being written returns the old row, and the
 bypass covers that case either way.
 
+Scoring
+-------
+
+``kw_node`` keeps each node's feature, rank and default direction as registers, two copies. In the
+cycle before E7 every node takes its copy by the slot's context id, selects the bin and presence
+bit of its feature with one 32:1 mux and compares the bin with its rank. The result, the default
+direction or the held direction goes to the bank of the slot's parity and, without a register, to
+``kw_tree``. Shadow writes decode the tree and the node once, and each entry ANDs one tree select
+with one node select. Readback selects the group of four entries inside each tree, then the tree,
+then the copy.
+
+``kw_tree`` walks each tree as a mux tree of 63 2:1 muxes. The 64 leaves of the slot's context sit
+at the bottom and each node's direction selects between its two children, so the directions reach
+the E7 leaf registers through six mux levels. From E7 to E8 a carry-save tree of eight full-adder
+levels reduces the 32 leaves and the bias to two rows, and the two action thresholds are folded in
+with one more level each, giving three carry-save pairs at E8: the score, the score minus buy and
+the score minus sell minus one. From E8 the three pairs are added side by side. The score saturates
+to 22 bits, and the two signs give the buy and sell flags. Saturation never changes a compare with a
+threshold, except when buy is the minimum score or sell is the maximum score, and both cases are
+registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the record mux and the port
+register.
+
 Storage
 -------
 

@@ -61,6 +61,21 @@ module kw_node
           feature: shadow_i.data[FeatureLsb+:NodeFeatureWidth]
       };
 
+  // Decode the tree and node once and combine the two selects at each entry
+  logic [1:0][CFG.trees-1:0] write_tree_hit;
+  logic [ NodesPerTree-1:0] write_node_hit;
+
+  for (genvar c = 0; c < 2; c++) begin : g_write_copy
+    for (genvar t = 0; t < CFG.trees; t++) begin : g_write_tree
+      assign write_tree_hit[c][t] = write_node_region && shadow_i.copy == 1'(c) &&
+          write_tree == TreeSlotWidth'(t);
+    end
+  end
+
+  for (genvar n = 0; n < NodesPerTree; n++) begin : g_write_node
+    assign write_node_hit[n] = write_node == NodeIndexWidth'(n);
+  end
+
   // Configuration registers, two copies
   node_image_t [1:0] node_image;
 
@@ -69,13 +84,9 @@ module kw_node
       for (genvar n = 0; n < NodeSlots; n++) begin : g_node
         if (n < NodesPerTree) begin : g_slot
           node_cfg_t entry_q;
-          logic      write_hit;
-
-          assign write_hit = write_node_region && shadow_i.copy == c &&
-              write_tree == TreeSlotWidth'(t) && write_node == NodeIndexWidth'(n);
 
           always_ff @(posedge clk) begin
-            if (write_hit) begin
+            if (write_tree_hit[c][t] && write_node_hit[n]) begin
               entry_q <= write_entry;
             end
           end
@@ -88,21 +99,19 @@ module kw_node
     end
   end
 
-  // Turn the bins into bit planes over every feature code, so each node selects with a 32:1 mux
-  logic [FeatureSlots-1:0]                   bin_present;
-  logic [    BinWidth-1:0][FeatureSlots-1:0] bin_plane;
+  // Pad the bins to every feature code, so each node selects with one 32:1 mux
+  typedef struct packed {
+    logic                present;
+    logic [BinWidth-1:0] bin;
+  } node_bin_t;
+
+  node_bin_t [FeatureSlots-1:0] feature_bin;
 
   for (genvar f = 0; f < FeatureSlots; f++) begin : g_bin
     if (f < CFG.features) begin : g_used
-      assign bin_present[f] = bin_i[f].present;
-      for (genvar b = 0; b < BinWidth; b++) begin : g_bit
-        assign bin_plane[b][f] = bin_i[f].bin[b];
-      end
+      assign feature_bin[f] = '{present: bin_i[f].present, bin: bin_i[f].bin};
     end else begin : g_absent
-      assign bin_present[f] = 1'b0;
-      for (genvar b = 0; b < BinWidth; b++) begin : g_bit
-        assign bin_plane[b][f] = 1'b0;
-      end
+      assign feature_bin[f] = '0;
     end
   end
 
@@ -117,23 +126,17 @@ module kw_node
   // Compute each node's next direction
   for (genvar t = 0; t < CFG.trees; t++) begin : g_walk_tree
     for (genvar n = 0; n < NodesPerTree; n++) begin : g_walk_node
-      node_cfg_t                node;
-      logic                     present;
-      logic      [BinWidth-1:0] bin;
-      logic                     right;
+      node_cfg_t node;
+      node_bin_t selected;
+      logic      right;
 
       assign node = slot_i.context_id ? node_image[1][t][n] : node_image[0][t][n];
-      assign present = bin_present[node.feature];
-
-      for (genvar b = 0; b < BinWidth; b++) begin : g_bit
-        assign bin[b] = bin_plane[b][node.feature];
-      end
-
-      assign right = bin > node.rank;
+      assign selected = feature_bin[node.feature];
+      assign right = selected.bin > node.rank;
 
       // A present feature wins over the default loaded by the start marker
       assign bank_next[t][n] = !slot_i.valid ? bank_held[t][n] :
-          present ? right : slot_i.first ? node.default_right : bank_held[t][n];
+          selected.present ? right : slot_i.first ? node.default_right : bank_held[t][n];
     end
   end
 
@@ -158,6 +161,7 @@ module kw_node
   localparam int unsigned GroupWidth = $clog2(Groups);
 
   typedef node_cfg_t [WordsPerRead-1:0] node_group_t;
+  typedef node_group_t [Groups-1:0] tree_groups_t;
 
   logic                            read_node_region;
   logic        [TreeSlotWidth-1:0] read_tree;
@@ -169,29 +173,38 @@ module kw_node
   assign read_tree = readback_i.address[NodeIndexWidth+:TreeSlotWidth];
   assign read_group = readback_i.address[NodeIndexWidth-1:2];
 
-  // Select one group of four entries as an AND-OR over copies, trees and groups
-  always_comb begin
-    read_entries = '0;
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < CFG.trees; t++) begin
-        for (int g = 0; g < Groups; g++) begin
-          read_entries |= node_image[c][t][WordsPerRead*g+:WordsPerRead] &
-              {$bits(node_group_t) {readback_i.copy == 1'(c) && read_tree == TreeSlotWidth'(t) &&
-                                    read_group == GroupWidth'(g)}};
-        end
+  // Select the group in every tree, then the tree, then the copy
+  node_group_t [1:0][TreeSlots-1:0] tree_group;
+  node_group_t [1:0]                copy_group;
+
+  for (genvar c = 0; c < 2; c++) begin : g_read_copy
+    for (genvar t = 0; t < TreeSlots; t++) begin : g_read_tree
+      if (t < CFG.trees) begin : g_used
+        tree_groups_t groups;
+
+        assign groups = node_image[c][t];
+        assign tree_group[c][t] = groups[read_group];
+      end else begin : g_absent
+        assign tree_group[c][t] = '0;
       end
     end
+
+    assign copy_group[c] = tree_group[c][read_tree];
   end
 
-  always_comb begin
-    read_words = '0;
-    for (int k = 0; k < WordsPerRead; k++) begin
-      if (read_node_region) begin
-        read_words[32*k+DefaultRightBit] = read_entries[k].default_right;
-        read_words[32*k+RankLsb+:RankWidth] = read_entries[k].rank;
-        read_words[32*k+FeatureLsb+:NodeFeatureWidth] = read_entries[k].feature;
-      end
-    end
+  assign read_entries = copy_group[readback_i.copy];
+
+  for (genvar k = 0; k < WordsPerRead; k++) begin : g_read_word
+    node_cfg_t entry;
+
+    assign entry = read_node_region ? read_entries[k] : '0;
+    assign read_words[32*k+:32] = 32'({
+        entry.default_right,
+        (DefaultRightBit - RankLsb - RankWidth)'(0),
+        entry.rank,
+        (RankLsb - FeatureLsb - NodeFeatureWidth)'(0),
+        entry.feature
+    });
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

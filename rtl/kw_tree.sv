@@ -25,6 +25,7 @@ module kw_tree
     output score_t score_o
 );
 
+  localparam int unsigned NodesPerTree = kw_nodes(CFG.depth);
   localparam int unsigned LeavesPerTree = 1 << CFG.depth;
   localparam int unsigned LeafSlots = ImageLeafStride;
   localparam int unsigned LeafIndexWidth = $clog2(ImageLeafStride);
@@ -39,16 +40,6 @@ module kw_tree
   typedef logic signed [LeafWidth-1:0] leaf_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef leaf_t [CFG.trees-1:0][LeafSlots-1:0] leaf_image_t;
-
-  // Node visited at a step of the walk to a leaf
-  function automatic int unsigned path_node(int unsigned leaf, int unsigned step);
-    int unsigned node;
-    node = 0;
-    for (int unsigned k = 0; k < step; k++) begin
-      node = 2 * node + 1 + ((leaf >> (CFG.depth - 1 - k)) & 1);
-    end
-    return node;
-  endfunction
 
   // Operand count after a number of carry-save levels
   function automatic int unsigned csa_count(int unsigned level);
@@ -86,6 +77,21 @@ module kw_tree
   assign write_tree = shadow_i.address[LeafIndexWidth+:TreeSlotWidth];
   assign write_leaf = shadow_i.address[LeafIndexWidth-1:0];
 
+  // Decode the tree and leaf once and combine the two selects at each entry
+  logic [1:0][CFG.trees-1:0] write_tree_hit;
+  logic [LeavesPerTree-1:0] write_leaf_hit;
+
+  for (genvar c = 0; c < 2; c++) begin : g_write_copy
+    for (genvar t = 0; t < CFG.trees; t++) begin : g_write_tree
+      assign write_tree_hit[c][t] = write_leaf_region && shadow_i.copy == 1'(c) &&
+          write_tree == TreeSlotWidth'(t);
+    end
+  end
+
+  for (genvar l = 0; l < LeavesPerTree; l++) begin : g_write_leaf
+    assign write_leaf_hit[l] = write_leaf == LeafIndexWidth'(l);
+  end
+
   // Leaf and bias registers, two copies
   leaf_image_t [1:0]                 leaf_image;
   logic        [1:0][ScoreWidth-1:0] bias;
@@ -94,7 +100,7 @@ module kw_tree
     logic signed [ScoreWidth-1:0] bias_q;
 
     always_ff @(posedge clk) begin
-      if (write_bias && shadow_i.copy == c) begin
+      if (write_bias && shadow_i.copy == 1'(c)) begin
         bias_q <= shadow_i.data[ScoreWidth-1:0];
       end
     end
@@ -105,13 +111,9 @@ module kw_tree
       for (genvar l = 0; l < LeafSlots; l++) begin : g_leaf
         if (l < LeavesPerTree) begin : g_slot
           leaf_t entry_q;
-          logic  write_hit;
-
-          assign write_hit = write_leaf_region && shadow_i.copy == c &&
-              write_tree == TreeSlotWidth'(t) && write_leaf == LeafIndexWidth'(l);
 
           always_ff @(posedge clk) begin
-            if (write_hit) begin
+            if (write_tree_hit[c][t] && write_leaf_hit[l]) begin
               entry_q <= shadow_i.data[LeafWidth-1:0];
             end
           end
@@ -124,37 +126,25 @@ module kw_tree
     end
   end
 
-  // Resolve each path and pick its leaf
-  leaf_t [CFG.trees-1:0]                    leaf_pick;
-  logic  [CFG.trees-1:0][LeavesPerTree-1:0] leaf_hit;
+  // Walk each tree as a mux tree, leaves of the slot's context at the bottom
+  // Position p < NodesPerTree is node p and picks between positions 2p+1 and 2p+2, and position
+  // NodesPerTree + l holds leaf l, so the path bits reach the leaf through six 2:1 muxes.
+  localparam int unsigned WalkPositions = NodesPerTree + LeavesPerTree;
+
+  leaf_t [CFG.trees-1:0] leaf_pick;
 
   for (genvar t = 0; t < CFG.trees; t++) begin : g_path
-    leaf_t [LeavesPerTree-1:0] leaf_of_context;
+    leaf_t [WalkPositions-1:0] walk;
 
     for (genvar l = 0; l < LeavesPerTree; l++) begin : g_leaf
-      logic [CFG.depth-1:0] step_match;
-
-      for (genvar k = 0; k < CFG.depth; k++) begin : g_step
-        localparam int unsigned Node = path_node(l, k);
-        localparam bit Right = ((l >> (CFG.depth - 1 - k)) & 1) != 0;
-
-        assign step_match[k] = dirs_i[t][Node] == Right;
-      end
-
-      assign leaf_hit[t][l] = &step_match;
-      assign leaf_of_context[l] = slot_i.context_id ? leaf_image[1][t][l] : leaf_image[0][t][l];
+      assign walk[NodesPerTree+l] = slot_i.context_id ? leaf_image[1][t][l] : leaf_image[0][t][l];
     end
 
-    leaf_t pick;
-
-    always_comb begin
-      pick = '0;
-      for (int l = 0; l < LeavesPerTree; l++) begin
-        pick |= leaf_of_context[l] & {LeafWidth{leaf_hit[t][l]}};
-      end
+    for (genvar p = 0; p < NodesPerTree; p++) begin : g_node
+      assign walk[p] = dirs_i[t][p] ? walk[2*p+2] : walk[2*p+1];
     end
 
-    assign leaf_pick[t] = pick;
+    assign leaf_pick[t] = walk[0];
   end
 
   // Register the leaves at E7
@@ -210,9 +200,46 @@ module kw_tree
     end
   end
 
-  // Register the carry-save sum at E8
+  // Fold each action threshold into the carry-save sum
+  // The compare with a threshold becomes the sign of a second carry-save pair, added at E9 next to
+  // the score, so no compare waits for the score add. Saturation is monotonic, so the saturated
+  // score is at least buy exactly when the exact sum is at least buy or buy is the minimum score,
+  // and at most sell exactly when the exact sum is at most sell or sell is the maximum score.
+  localparam logic signed [ScoreWidth-1:0] ScoreMax = {1'b0, {(ScoreWidth - 1) {1'b1}}};
+  localparam logic signed [ScoreWidth-1:0] ScoreMin = {1'b1, {(ScoreWidth - 1) {1'b0}}};
+
+  sum_t total_sum;
+  sum_t total_carry;
+  sum_t buy_bound;
+  sum_t sell_bound;
+  sum_t buy_sum;
+  sum_t buy_carry;
+  sum_t sell_sum;
+  sum_t sell_carry;
+
+  assign total_sum = csa_row[CsaLevels][0];
+  assign total_carry = csa_row[CsaLevels][1];
+
+  // Add the ones complement of each threshold, and one more for buy to make it a negation
+  assign buy_bound = ~SumWidth'($signed(slot_leaf_q.buy_threshold));
+  assign sell_bound = ~SumWidth'($signed(slot_leaf_q.sell_threshold));
+
+  assign buy_sum = total_sum ^ total_carry ^ buy_bound;
+  assign buy_carry = ((total_sum & total_carry) | (total_sum & buy_bound) |
+      (total_carry & buy_bound)) << 1 | SumWidth'(1);
+  assign sell_sum = total_sum ^ total_carry ^ sell_bound;
+  assign sell_carry = ((total_sum & total_carry) | (total_sum & sell_bound) |
+      (total_carry & sell_bound)) << 1;
+
+  // Register the carry-save sums at E8
   sum_t sum_q;
   sum_t carry_q;
+  sum_t buy_sum_q;
+  sum_t buy_carry_q;
+  sum_t sell_sum_q;
+  sum_t sell_carry_q;
+  logic buy_floor_q;
+  logic sell_ceiling_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,31 +250,41 @@ module kw_tree
   end
 
   always_ff @(posedge clk) begin
-    sum_q   <= csa_row[CsaLevels][0];
-    carry_q <= csa_row[CsaLevels][1];
+    sum_q          <= total_sum;
+    carry_q        <= total_carry;
+    buy_sum_q      <= buy_sum;
+    buy_carry_q    <= buy_carry;
+    sell_sum_q     <= sell_sum;
+    sell_carry_q   <= sell_carry;
+    buy_floor_q    <= slot_leaf_q.buy_threshold == ScoreMin;
+    sell_ceiling_q <= slot_leaf_q.sell_threshold == ScoreMax;
   end
 
   // Add, saturate and compare for kw_align
   sum_t                         total;
+  sum_t                         buy_margin;
+  sum_t                         sell_margin;
   logic signed [ScoreWidth-1:0] score;
   logic                         in_range;
-
-  localparam logic signed [ScoreWidth-1:0] ScoreMax = {1'b0, {(ScoreWidth - 1) {1'b1}}};
-  localparam logic signed [ScoreWidth-1:0] ScoreMin = {1'b1, {(ScoreWidth - 1) {1'b0}}};
 
   assign total = sum_q + carry_q;
   assign in_range = total[SumWidth-1:ScoreWidth-1] == '0 || total[SumWidth-1:ScoreWidth-1] == '1;
   assign score = in_range ? total[ScoreWidth-1:0] : total[SumWidth-1] ? ScoreMin : ScoreMax;
 
+  // Take the signs of total - buy and total - sell - 1
+  assign buy_margin = buy_sum_q + buy_carry_q;
+  assign sell_margin = sell_sum_q + sell_carry_q;
+
   assign score_o.score = score;
-  assign score_o.buy = score >= slot_o.buy_threshold;
-  assign score_o.sell = score <= slot_o.sell_threshold;
+  assign score_o.buy = !buy_margin[SumWidth-1] || buy_floor_q;
+  assign score_o.sell = sell_margin[SumWidth-1] || sell_ceiling_q;
 
   // Read back four aligned words
   localparam int unsigned Groups = LeafSlots / WordsPerRead;
   localparam int unsigned GroupWidth = $clog2(Groups);
 
   typedef leaf_t [WordsPerRead-1:0] leaf_group_t;
+  typedef leaf_group_t [Groups-1:0] tree_groups_t;
 
   logic                            read_leaf_region;
   logic                            read_bias;
@@ -264,29 +301,42 @@ module kw_tree
   assign read_tree = readback_i.address[LeafIndexWidth+:TreeSlotWidth];
   assign read_group = readback_i.address[LeafIndexWidth-1:2];
 
-  // Select one group of four leaves as an AND-OR over copies, trees and groups
-  always_comb begin
-    read_entries = '0;
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < CFG.trees; t++) begin
-        for (int g = 0; g < Groups; g++) begin
-          read_entries |= leaf_image[c][t][WordsPerRead*g+:WordsPerRead] &
-              {$bits(leaf_group_t) {readback_i.copy == 1'(c) && read_tree == TreeSlotWidth'(t) &&
-                                    read_group == GroupWidth'(g)}};
-        end
+  // Select the group in every tree, then the tree, then the copy
+  leaf_group_t [1:0][TreeSlots-1:0] tree_group;
+  leaf_group_t [1:0]                copy_group;
+
+  for (genvar c = 0; c < 2; c++) begin : g_read_copy
+    for (genvar t = 0; t < TreeSlots; t++) begin : g_read_tree
+      if (t < CFG.trees) begin : g_used
+        tree_groups_t groups;
+
+        assign groups = leaf_image[c][t];
+        assign tree_group[c][t] = groups[read_group];
+      end else begin : g_absent
+        assign tree_group[c][t] = '0;
       end
     end
+
+    assign copy_group[c] = tree_group[c][read_tree];
   end
 
-  always_comb begin
-    read_words = '0;
-    for (int k = 0; k < WordsPerRead; k++) begin
-      if (read_leaf_region) begin
-        read_words[32*k+:LeafWidth] = read_entries[k];
-      end
-    end
-    if (read_bias) begin
-      read_words[32*(ImageBiasAddr%4)+:ScoreWidth] = readback_i.copy ? bias[1] : bias[0];
+  assign read_entries = copy_group[readback_i.copy];
+
+  // Place the leaves in the low half of each word and the bias in its own word
+  localparam int unsigned BiasWord = ImageBiasAddr % WordsPerRead;
+
+  for (genvar k = 0; k < WordsPerRead; k++) begin : g_read_word
+    logic [31:0] leaf_word;
+
+    assign leaf_word = read_leaf_region ? 32'($unsigned(read_entries[k])) : '0;
+
+    if (k == BiasWord) begin : g_bias
+      logic [31:0] bias_word;
+
+      assign bias_word = read_bias ? 32'(readback_i.copy ? bias[1] : bias[0]) : '0;
+      assign read_words[32*k+:32] = leaf_word | bias_word;
+    end else begin : g_leaf
+      assign read_words[32*k+:32] = leaf_word;
     end
   end
 
@@ -304,10 +354,29 @@ module kw_tree
   assign unused_inputs = ^{shadow_i, readback_i};
 
   // Assertions
+  // Follow each path from the root and check the leaf that the mux tree picked
   for (genvar t = 0; t < CFG.trees; t++) begin : g_check
-    a_one_leaf :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(leaf_hit[t]))
-    else $error("kw_tree: tree %0d does not resolve to exactly one leaf", t);
+    logic  [LeafIndexWidth-1:0] path_leaf;
+    leaf_t                      path_value;
+
+    always_comb begin
+      int unsigned node;
+
+      node = 0;
+      path_leaf = '0;
+      for (int k = 0; k < CFG.depth; k++) begin
+        path_leaf = {path_leaf[LeafIndexWidth-2:0], dirs_i[t][node]};
+        node = 2 * node + 1 + int'(dirs_i[t][node]);
+      end
+    end
+
+    assign path_value = slot_i.context_id ? leaf_image[1][t][path_leaf] :
+        leaf_image[0][t][path_leaf];
+
+    a_path_leaf :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_i.valid && slot_i.outcome |->
+        leaf_pick[t] == path_value)
+    else $error("kw_tree: tree %0d picked a leaf off its path", t);
   end
 
   a_slot_order :
@@ -320,5 +389,15 @@ module kw_tree
   assert property (@(posedge clk) disable iff (!rst_n) slot_o.valid && slot_o.outcome |->
       (in_range ? total == SumWidth'(score) : score == ScoreMin || score == ScoreMax))
   else $error("kw_tree: score is not the saturated sum");
+
+  a_action_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_o.valid && slot_o.outcome |->
+      score_o.buy == (score >= slot_o.buy_threshold) &&
+      score_o.sell == (score <= slot_o.sell_threshold))
+  else $error("kw_tree: an action flag disagrees with the threshold compare");
+
+  if (CFG.trees > (1 << (ScoreWidth - LeafWidth))) begin : g_width_check
+    $fatal(1, "kw_tree: %0d trees can overflow the two guard bits of the sum", CFG.trees);
+  end
 
 endmodule

@@ -253,6 +253,33 @@ threshold, except when buy is the minimum score or sell is the maximum score, an
 registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the record mux and the port
 register.
 
+The table gives the worst setup slack of each stage from ``make synth-unit`` (slow corner, 2.78 ns,
+before placement). ``kw_node`` was synthesized at the proof build (2 trees of depth 2), because its
+full-size synthesis has not been run. Every node has the same path at any size, but the buffer tree
+on the context id grows with the node count, so expect less slack at the shipped size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Stage
+     - Worst slack
+   * - ``kw_node``, proof build
+     - E6 to the ``dirs_o`` budget (half a period)
+     - 224.6 ps
+   * - ``kw_tree``, shipped
+     - ``dirs_i`` to the E7 leaf registers
+     - 858.0 ps
+   * - ``kw_tree``, shipped
+     - E7 to E8 carry-save pairs
+     - 1,768.5 ps
+   * - ``kw_tree``, shipped
+     - E8 to the ``score_o`` budget (900 ps left)
+     - 983.5 ps
+   * - ``kw_align``, shipped
+     - ``score_i`` to the E9 port register
+     - 719.8 ps
+
 Storage
 -------
 

@@ -63,7 +63,7 @@ module kw_node
 
   // Decode the tree and node once and combine the two selects at each entry
   logic [1:0][CFG.trees-1:0] write_tree_hit;
-  logic [ NodesPerTree-1:0] write_node_hit;
+  logic [NodesPerTree-1:0] write_node_hit;
 
   for (genvar c = 0; c < 2; c++) begin : g_write_copy
     for (genvar t = 0; t < CFG.trees; t++) begin : g_write_tree
@@ -199,11 +199,11 @@ module kw_node
 
     assign entry = read_node_region ? read_entries[k] : '0;
     assign read_words[32*k+:32] = 32'({
-        entry.default_right,
-        (DefaultRightBit - RankLsb - RankWidth)'(0),
-        entry.rank,
-        (RankLsb - FeatureLsb - NodeFeatureWidth)'(0),
-        entry.feature
+      entry.default_right,
+      (DefaultRightBit - RankLsb - RankWidth)'(0),
+      entry.rank,
+      (RankLsb - FeatureLsb - NodeFeatureWidth)'(0),
+      entry.feature
     });
   end
 

@@ -254,9 +254,10 @@ registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the recor
 register.
 
 The table gives the worst setup slack of each stage from ``make synth-unit`` (slow corner, 2.78 ns,
-before placement). ``kw_node`` was synthesized at the proof build (2 trees of depth 2), because its
-full-size synthesis has not been run. Every node has the same path at any size, but the buffer tree
-on the context id grows with the node count, so expect less slack at the shipped size.
+before placement). ``kw_node`` was synthesized at the layout build (8 trees), because its full-size
+synthesis has not been run. Every node has the same logic at any size, but the slot's context id
+drives every node's copy mux, and its buffering grows with the node count. At the layout build the
+context id reaches the nodes through ten buffers, so expect less slack at the shipped size.
 
 .. list-table::
    :header-rows: 1
@@ -264,9 +265,9 @@ on the context id grows with the node count, so expect less slack at the shipped
    * - Unit and build
      - Stage
      - Worst slack
-   * - ``kw_node``, proof build
+   * - ``kw_node``, layout build
      - E6 to the ``dirs_o`` budget (half a period)
-     - 224.6 ps
+     - 91.3 ps
    * - ``kw_tree``, shipped
      - ``dirs_i`` to the E7 leaf registers
      - 858.0 ps

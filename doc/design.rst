@@ -254,11 +254,11 @@ registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the recor
 register.
 
 The table gives the worst setup slack of each stage from ``make synth-unit`` (slow corner, 2.78 ns,
-before placement). ``kw_node`` was synthesized at the layout build (8 trees) with ``scripts/orfs.sh``, the
-script behind that target, because its full-size
-synthesis has not been run. Every node has the same logic at any size, but the slot's context id
-drives every node's copy mux, and its buffering grows with the node count. At the layout build the
-context id reaches the nodes through ten buffers, so expect less slack at the shipped size.
+before placement). ``kw_node`` was synthesized at the layout build (8 trees) with ``scripts/orfs.sh``,
+the script behind that target, because its full-size synthesis has not been run. Every node has the
+same logic at any size, but the slot's context id drives every node's copy mux, and its buffering
+grows with the node count. At the layout build the context id reaches the nodes through ten
+buffers, so expect less slack at the shipped size.
 
 .. list-table::
    :header-rows: 1

@@ -2,6 +2,9 @@
 rtl/kw_pkg.sv
 rtl/kw_reset_sync.sv
 rtl/kw_ram_1r1w.sv
+rtl/kw_count_ones.sv
+rtl/kw_decode.sv
+rtl/kw_mux.sv
 rtl/kw_ingress.sv
 rtl/kw_msgsplit.sv
 rtl/kw_extract_table.sv

@@ -8,7 +8,6 @@ module kw_extract
     parameter type split_t = logic,
     parameter type slot_t = logic,
     parameter type keyq_t = logic,
-    parameter type window_t = logic,
     parameter type lsel_bus_t = logic,
     parameter type field_bus_t = logic,
     parameter type shw_t = logic,
@@ -30,10 +29,9 @@ module kw_extract
     input  rbq_t readback_i,
     output rbd_t readback_o,
 
-    // Slot, key request, window and lane selects at E2
+    // Slot, key and lane selects at E2
     output slot_t     slot_o,
     output keyq_t     key_o,
-    output window_t   window_o,
     output lsel_bus_t select_o,
 
     // Field lanes at E3
@@ -51,6 +49,7 @@ module kw_extract
   localparam int unsigned DifferenceWidth = MessageOffsetWidth + 1;
   localparam int unsigned LengthWidth = 3;
   localparam int unsigned FieldBytes = 8;
+  localparam int unsigned KeyBytes = KeyWidth / 8;
   localparam int unsigned OrderWidth = kw_idx_w(CFG.descriptors + 1);
   localparam int unsigned OverflowWidth = $bits(count_o.field_overflow);
 
@@ -151,22 +150,42 @@ module kw_extract
     end
   end
 
-  // Rank the candidates of each half by end offset, then by descriptor index
+  // Order the descriptors by end offset, then by index
+  logic [CFG.descriptors-1:0][CFG.descriptors-1:0] ahead;
+
+  for (genvar d = 0; d < CFG.descriptors; d++) begin : g_order
+    for (genvar e = 0; e < CFG.descriptors; e++) begin : g_pair
+      // Compare each pair once, because of two distinct descriptors exactly one is ahead
+      if (e < d) begin : g_lower
+        assign ahead[d][e] = slot_entry.descriptors[e].finish <= slot_entry.descriptors[d].finish;
+      end else if (e > d) begin : g_higher
+        assign ahead[d][e] = !ahead[e][d];
+      end else begin : g_self
+        assign ahead[d][e] = 1'b0;
+      end
+    end
+  end
+
+  // Count the candidates ahead of each descriptor with adder trees
   logic [CFG.descriptors-1:0][OrderWidth-1:0] rank_current;
   logic [CFG.descriptors-1:0][OrderWidth-1:0] rank_previous;
 
-  always_comb begin
-    logic ahead;
-    for (int d = 0; d < CFG.descriptors; d++) begin
-      rank_current[d]  = '0;
-      rank_previous[d] = '0;
-      for (int e = 0; e < CFG.descriptors; e++) begin
-        ahead = slot_entry.descriptors[e].finish < slot_entry.descriptors[d].finish ||
-            (slot_entry.descriptors[e].finish == slot_entry.descriptors[d].finish && e < d);
-        if (ahead && candidate_current[e]) rank_current[d] = rank_current[d] + 1'b1;
-        if (ahead && candidate_previous[e]) rank_previous[d] = rank_previous[d] + 1'b1;
-      end
-    end
+  for (genvar d = 0; d < CFG.descriptors; d++) begin : g_rank
+    kw_count_ones #(
+        .WIDTH      (CFG.descriptors),
+        .COUNT_WIDTH(OrderWidth)
+    ) u_rank_current (
+        .bits_i (ahead[d] & candidate_current),
+        .count_o(rank_current[d])
+    );
+
+    kw_count_ones #(
+        .WIDTH      (CFG.descriptors),
+        .COUNT_WIDTH(OrderWidth)
+    ) u_rank_previous (
+        .bits_i (ahead[d] & candidate_previous),
+        .count_o(rank_previous[d])
+    );
   end
 
   // Key and trigger
@@ -191,37 +210,84 @@ module kw_extract
   assign trigger_missing = !known || !trigger_desc.enable ||
       trigger_difference > difference_t'(split_i.finish);
 
-  // Fill the lanes, four for each wire beat
-  lsel_bus_t                      select;
-  gather_t   [SlotFieldLanes-1:0] gather;
-  logic      [ OverflowWidth-1:0] overflow;
+  // Gather the key from the window, zero-filled above its length, so that the CAM compares at once
+  logic [WindowPositionWidth-1:0]      key_finish;
+  logic [KeyBytes-1:0][7:0]            key_bytes;
 
-  always_comb begin
-    int unsigned lane;
-    lane     = 0;
-    select   = '0;
-    gather   = '0;
-    overflow = '0;
-    for (int d = 0; d < CFG.descriptors; d++) begin
-      for (int half = 0; half < 2; half++) begin
-        if (half == 0 ? candidate_previous[d] : candidate_current[d]) begin
-          if ((half == 0 ? rank_previous[d] : rank_current[d]) < OrderWidth'(HalfLanes)) begin
-            lane = half * HalfLanes + 32'(half == 0 ? rank_previous[d] : rank_current[d]);
-            select[lane].valid = 1'b1;
-            select[lane].desc = DescIndexWidth'(d);
-            select[lane].feeds = slot_entry.descriptors[d].finish <= trigger_desc.finish;
-            select[lane].after_key = slot_entry.descriptors[d].finish >= key_desc.finish;
-            gather[lane].finish = WindowPositionWidth'(difference[d] + difference_t'(BeatBytes));
-            gather[lane].length_m1 = slot_entry.descriptors[d].length_m1;
-            gather[lane].big_endian = slot_entry.descriptors[d].big_endian;
-            gather[lane].signed_value = slot_entry.descriptors[d].signed_value;
-          end else begin
-            overflow = overflow + 1'b1;
-          end
-        end
-      end
+  assign key_finish = WindowPositionWidth'(key_difference + difference_t'(BeatBytes));
+
+  for (genvar j = 0; j < KeyBytes; j++) begin : g_key_byte
+    logic [WindowPositionWidth-1:0] position;
+
+    assign position = key_desc.big_endian ? key_finish - WindowPositionWidth'(j) :
+        key_finish - WindowPositionWidth'(key_desc.length_m1) + WindowPositionWidth'(j);
+    if (j == 0) begin : g_first
+      assign key_bytes[j] = window_e1[8*position+:8];
+    end else begin : g_more
+      assign key_bytes[j] = LengthWidth'(j) <= key_desc.length_m1 ? window_e1[8*position+:8] : '0;
     end
   end
+
+  // Give each lane the one candidate of its half with its rank
+  lsel_bus_t                                           select;
+  gather_t   [SlotFieldLanes-1:0]                      gather;
+  logic      [SlotFieldLanes-1:0][CFG.descriptors-1:0] lane_owner;
+  logic      [             1:0][CFG.descriptors-1:0] spill;
+  logic      [             1:0][     OrderWidth-1:0] spill_count;
+  logic      [ OverflowWidth-1:0]                      overflow;
+
+  for (genvar lane = 0; lane < SlotFieldLanes; lane++) begin : g_fill
+    localparam int unsigned Half = lane / HalfLanes;
+    localparam logic [OrderWidth-1:0] Rank = OrderWidth'(lane % HalfLanes);
+
+    for (genvar d = 0; d < CFG.descriptors; d++) begin : g_owner
+      if (Half == 0) begin : g_previous
+        assign lane_owner[lane][d] = candidate_previous[d] && rank_previous[d] == Rank;
+      end else begin : g_current
+        assign lane_owner[lane][d] = candidate_current[d] && rank_current[d] == Rank;
+      end
+    end
+
+    always_comb begin
+      select[lane] = '0;
+      gather[lane] = '0;
+      for (int d = 0; d < CFG.descriptors; d++) begin
+        if (lane_owner[lane][d]) begin
+          select[lane].desc = select[lane].desc | DescIndexWidth'(d);
+          select[lane].feeds = select[lane].feeds |
+              (slot_entry.descriptors[d].finish <= trigger_desc.finish);
+          select[lane].after_key = select[lane].after_key |
+              (slot_entry.descriptors[d].finish >= key_desc.finish);
+          gather[lane].finish = gather[lane].finish |
+              WindowPositionWidth'(difference[d] + difference_t'(BeatBytes));
+          gather[lane].length_m1 = gather[lane].length_m1 | slot_entry.descriptors[d].length_m1;
+          gather[lane].big_endian = gather[lane].big_endian |
+              slot_entry.descriptors[d].big_endian;
+          gather[lane].signed_value = gather[lane].signed_value |
+              slot_entry.descriptors[d].signed_value;
+        end
+      end
+      select[lane].valid = |lane_owner[lane];
+    end
+  end
+
+  // Count the candidates that found no lane
+  for (genvar d = 0; d < CFG.descriptors; d++) begin : g_spill
+    assign spill[0][d] = candidate_previous[d] && rank_previous[d] >= OrderWidth'(HalfLanes);
+    assign spill[1][d] = candidate_current[d] && rank_current[d] >= OrderWidth'(HalfLanes);
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_spill_count
+    kw_count_ones #(
+        .WIDTH      (CFG.descriptors),
+        .COUNT_WIDTH(OrderWidth)
+    ) u_count (
+        .bits_i (spill[half]),
+        .count_o(spill_count[half])
+    );
+  end
+
+  assign overflow = OverflowWidth'(spill_count[0]) + OverflowWidth'(spill_count[1]);
 
   // Slot, key request and selects at E2
   gather_t [SlotFieldLanes-1:0] gather_q;
@@ -253,10 +319,7 @@ module kw_extract
       key_o <= '0;
       if (key_in) begin
         key_o.valid <= 1'b1;
-        key_o.position   <= WindowPositionWidth'(key_difference + difference_t'(BeatBytes)) -
-            WindowPositionWidth'(key_desc.length_m1);
-        key_o.length_m1 <= key_desc.length_m1;
-        key_o.big_endian <= key_desc.big_endian;
+        key_o.key   <= key_bytes;
       end
       select_o               <= select;
       gather_q               <= gather;
@@ -264,8 +327,10 @@ module kw_extract
     end
   end
 
+  logic [2*DataWidth-1:0] window_e2;
+
   always_ff @(posedge clk) begin
-    window_o <= window_t'(window_e1);
+    window_e2 <= window_e1;
   end
 
   // Gather field values at E3
@@ -283,7 +348,7 @@ module kw_extract
         position = gather_q[lane].big_endian ? gather_q[lane].finish - WindowPositionWidth'(k) :
             gather_q[lane].finish - WindowPositionWidth'(gather_q[lane].length_m1) +
             WindowPositionWidth'(k);
-        if (LengthWidth'(k) <= gather_q[lane].length_m1) raw[8*k+:8] = window_o[8*position+:8];
+        if (LengthWidth'(k) <= gather_q[lane].length_m1) raw[8*k+:8] = window_e2[8*position+:8];
       end
       sign = gather_q[lane].signed_value && raw[8*gather_q[lane].length_m1+7];
       for (int k = 1; k < FieldBytes; k++) begin
@@ -347,6 +412,14 @@ module kw_extract
   endproperty
   a_marks_need_slot :
   assert property (p_marks_need_slot);
+
+  property p_key_in_window;
+    @(posedge clk) disable iff (!rst_n)
+      key_in |-> key_difference < difference_t'(BeatBytes) &&
+        key_difference + difference_t'(BeatBytes) >= difference_t'({1'b0, key_desc.length_m1});
+  endproperty
+  a_key_in_window :
+  assert property (p_key_in_window);
 
   property p_key_known;
     @(posedge clk) disable iff (!rst_n) key_o.valid |-> !slot_o.unknown_type && !slot_o.no_model;

@@ -58,15 +58,37 @@ module kw_extract_table
     logic [MessageOffsetWidth-1:0] finish;
   } desc_t;
 
-  // Shadow write decode
+  // Decode the written entry once, by copy and type and by word
+  localparam int unsigned TypeSlots = Copies << TypeIndexWidth;
+
   logic                      write_type;
   logic [TypeIndexWidth-1:0] write_index;
   logic [ TypeWordWidth-1:0] write_word;
+  logic [     TypeSlots-1:0] write_slot;
+  logic [ImageTypeStride-1:0] write_offset;
 
   assign write_index = shadow_i.address[TypeWordWidth+:TypeIndexWidth];
   assign write_word = shadow_i.address[TypeWordWidth-1:0];
   assign write_type = shadow_i.valid && shadow_i.address < ImageAddrWidth'(TypeRegion) &&
       32'(write_index) < CFG.types;
+
+  kw_decode #(
+      .WIDTH(TypeIndexWidth + 1),
+      .COUNT(TypeSlots)
+  ) u_slot_decode (
+      .enable_i(write_type),
+      .index_i ({shadow_i.copy, write_index}),
+      .select_o(write_slot)
+  );
+
+  kw_decode #(
+      .WIDTH(TypeWordWidth),
+      .COUNT(ImageTypeStride)
+  ) u_word_decode (
+      .enable_i(1'b1),
+      .index_i (write_word),
+      .select_o(write_offset)
+  );
 
   // Type configuration, two copies of per-entry registers
   type_cfg_t [Copies-1:0][CFG.types-1:0]                      type_cfg;
@@ -77,10 +99,10 @@ module kw_extract_table
       logic      type_write;
       type_cfg_t type_cfg_q;
 
-      assign type_write = write_type && shadow_i.copy == 1'(c) && write_index == TypeIndexWidth'(t);
+      assign type_write = write_slot[(c<<TypeIndexWidth)+t];
 
       always_ff @(posedge clk) begin
-        if (type_write && write_word == '0) begin
+        if (type_write && write_offset[0]) begin
           type_cfg_q <= '{
               enable: shadow_i.data[EnableBit],
               trigger: shadow_i.data[TriggerLow+:DescIndexWidth],
@@ -97,7 +119,7 @@ module kw_extract_table
 
         // Store the end offset, which is what the lanes compare against.
         always_ff @(posedge clk) begin
-          if (type_write && write_word == TypeWordWidth'(ImageTypeDescBase + d)) begin
+          if (type_write && write_offset[ImageTypeDescBase+d]) begin
             descriptor_q <= '{
                 enable: shadow_i.data[EnableBit],
                 signed_value: shadow_i.data[SignedBit],
@@ -124,40 +146,80 @@ module kw_extract_table
   // Readback of four aligned words
   logic                            read_type;
   logic      [ TypeIndexWidth-1:0] read_index;
+  type_cfg_t [         Copies-1:0] copy_cfg;
   type_cfg_t                       read_cfg;
+  desc_t     [         Copies-1:0][CFG.descriptors-1:0] copy_descriptors;
   desc_t     [CFG.descriptors-1:0] read_descriptors;
   rbd_t                            read_words;
 
   assign read_index = readback_i.address[TypeWordWidth+:TypeIndexWidth];
   assign read_type = readback_i.valid && readback_i.address < ImageAddrWidth'(TypeRegion) &&
       32'(read_index) < CFG.types;
-  assign read_cfg = type_cfg[readback_i.copy][read_index];
-  assign read_descriptors = descriptor[readback_i.copy][read_index];
 
-  always_comb begin
-    logic  [TypeWordWidth-1:0] word;
+  for (genvar c = 0; c < Copies; c++) begin : g_read_copy
+    kw_mux #(
+        .COUNT(CFG.types),
+        .WIDTH($bits(type_cfg_t))
+    ) u_type (
+        .data_i  (type_cfg[c]),
+        .select_i(read_index),
+        .data_o  (copy_cfg[c])
+    );
+
+    kw_mux #(
+        .COUNT(CFG.types),
+        .WIDTH($bits(desc_t) * CFG.descriptors)
+    ) u_descriptors (
+        .data_i  (descriptor[c]),
+        .select_i(read_index),
+        .data_o  (copy_descriptors[c])
+    );
+  end
+
+  assign read_cfg = copy_cfg[readback_i.copy];
+  assign read_descriptors = copy_descriptors[readback_i.copy];
+
+  for (genvar k = 0; k < ReadbackWords; k++) begin : g_read_word
+    logic [ TypeWordWidth-1:0] word;
+    logic [DescIndexWidth-1:0] desc_word;
+    logic                      is_type;
+    logic                      is_desc;
     desc_t                     entry;
-    word       = '0;
-    entry      = '0;
-    read_words = '0;
-    for (int k = 0; k < ReadbackWords; k++) begin
-      word = {readback_i.address[TypeWordWidth-1:2], 2'(k)};
-      if (read_type && word == '0) begin
-        read_words[WordWidth*k+EnableBit] = read_cfg.enable;
-        read_words[WordWidth*k+TriggerLow+:DescIndexWidth] = read_cfg.trigger;
-        read_words[WordWidth*k+KeyLow+:DescIndexWidth] = read_cfg.key;
-        read_words[WordWidth*k+:TypeCodeWidth] = read_cfg.code;
-      end else if (read_type && word >= TypeWordWidth'(ImageTypeDescBase) &&
-                   word < TypeWordWidth'(ImageTypeDescBase + CFG.descriptors)) begin
-        entry = read_descriptors[DescIndexWidth'(word-TypeWordWidth'(ImageTypeDescBase))];
-        read_words[WordWidth*k+EnableBit] = entry.enable;
-        read_words[WordWidth*k+SignedBit] = entry.signed_value;
-        read_words[WordWidth*k+BigEndianBit] = entry.big_endian;
-        read_words[WordWidth*k+LengthLow+:LengthWidth] = entry.length_m1;
-        read_words[WordWidth*k+:DescOffsetWidth] =
+    logic [     WordWidth-1:0] value;
+
+    assign word = {readback_i.address[TypeWordWidth-1:2], 2'(k)};
+    assign desc_word = DescIndexWidth'(word - TypeWordWidth'(ImageTypeDescBase));
+    assign is_type = read_type && word == '0;
+    assign is_desc = read_type && word >= TypeWordWidth'(ImageTypeDescBase) &&
+        word < TypeWordWidth'(ImageTypeDescBase + CFG.descriptors);
+
+    kw_mux #(
+        .COUNT(CFG.descriptors),
+        .WIDTH($bits(desc_t))
+    ) u_descriptor (
+        .data_i  (read_descriptors),
+        .select_i(desc_word),
+        .data_o  (entry)
+    );
+
+    always_comb begin
+      value = '0;
+      if (is_type) begin
+        value[EnableBit] = read_cfg.enable;
+        value[TriggerLow+:DescIndexWidth] = read_cfg.trigger;
+        value[KeyLow+:DescIndexWidth] = read_cfg.key;
+        value[TypeCodeWidth-1:0] = read_cfg.code;
+      end else if (is_desc) begin
+        value[EnableBit] = entry.enable;
+        value[SignedBit] = entry.signed_value;
+        value[BigEndianBit] = entry.big_endian;
+        value[LengthLow+:LengthWidth] = entry.length_m1;
+        value[DescOffsetWidth-1:0] =
             DescOffsetWidth'(entry.finish - MessageOffsetWidth'(entry.length_m1));
       end
     end
+
+    assign read_words[WordWidth*k+:WordWidth] = value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,7 +6,6 @@ module kw_instcam
     parameter kw_cfg_t CFG = KW_CFG,
     parameter type slot_t = logic,
     parameter type keyq_t = logic,
-    parameter type window_t = logic,
     parameter type camrd_t = logic,
     parameter type commit_t = logic,
     parameter type camq_t = logic,
@@ -15,9 +14,8 @@ module kw_instcam
     input logic clk,
     input logic rst_n,
 
-    input slot_t   slot_i,
-    input keyq_t   key_i,
-    input window_t window_i,
+    input slot_t slot_i,
+    input keyq_t key_i,
 
     input  commit_t commit_i,
     input  camq_t   query_i,
@@ -30,8 +28,6 @@ module kw_instcam
   `include "kw_widths.svh"
 
   localparam int unsigned Entries = CFG.instruments;
-  localparam int unsigned KeyBytes = KeyWidth / 8;
-  localparam int unsigned WindowIndexWidth = $clog2(WindowBytes);
   localparam int unsigned EncodeLeaves = 1 << InstIndexWidth;
 
   typedef struct packed {
@@ -46,10 +42,18 @@ module kw_instcam
   logic [KeyWidth-1:0] entry_key     [Entries];
   logic [ Entries-1:0] commit_select;
 
+  kw_decode #(
+      .WIDTH(InstIndexWidth),
+      .COUNT(Entries)
+  ) u_commit_decode (
+      .enable_i(commit_i.valid),
+      .index_i (commit_i.index),
+      .select_o(commit_select)
+  );
+
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     logic [KeyWidth-1:0] key_q;
 
-    assign commit_select[i] = commit_i.valid && commit_i.index == InstIndexWidth'(i);
     assign entry_key[i] = key_q;
 
     always_ff @(posedge clk) begin
@@ -67,28 +71,12 @@ module kw_instcam
     end
   end
 
-  // Gather the key bytes from the window
-  logic [WindowBytes-1:0][                 7:0] window_bytes;
-  logic [   KeyBytes-1:0][WindowIndexWidth-1:0] key_source;
-  logic [   KeyBytes-1:0][                 7:0] key_bytes;
-  logic [   KeyWidth-1:0]                       key;
-  logic                                         key_request;
+  // Key of this slot
+  logic [KeyWidth-1:0] key;
+  logic                key_request;
 
-  assign window_bytes = window_i;
-  assign key_request  = slot_i.valid && key_i.valid;
-
-  always_comb begin
-    for (int j = 0; j < KeyBytes; j++) begin
-      if (key_i.big_endian) begin
-        key_source[j] = key_i.position + WindowIndexWidth'(key_i.length_m1) - WindowIndexWidth'(j);
-      end else begin
-        key_source[j] = key_i.position + WindowIndexWidth'(j);
-      end
-      key_bytes[j] = (3'(j) <= key_i.length_m1) ? window_bytes[key_source[j]] : 8'h00;
-    end
-  end
-
-  assign key = key_bytes;
+  assign key = key_i.key;
+  assign key_request = slot_i.valid && key_i.valid;
 
   // Compare with every valid entry
   logic [Entries-1:0] match;
@@ -185,14 +173,6 @@ module kw_instcam
   assign unused_inputs = ^{commit_i, key_i, slot_i};
 
   // Assertions
-  property p_key_in_window;
-    @(posedge clk) disable iff (!rst_n)
-        key_request |-> 32'(key_i.position) + 32'(key_i.length_m1) < WindowBytes;
-  endproperty
-  a_key_in_window :
-  assert property (p_key_in_window)
-  else $error("key runs past the window");
-
   property p_one_key_per_message;
     @(posedge clk) disable iff (!rst_n) key_request |-> !message_base.key_seen;
   endproperty

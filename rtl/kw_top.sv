@@ -99,7 +99,6 @@ module kw_top
   slot_t        slot_binner;
   slot_t        slot_tree;
   keyq_t        key_request;
-  window_t      window;
   lsel_bus_t    lane_select;
   field_bus_t   field_lanes;
   camrd_t       state_read;
@@ -165,7 +164,6 @@ module kw_top
       .split_t      (split_t),
       .slot_t       (slot_t),
       .keyq_t       (keyq_t),
-      .window_t     (window_t),
       .lsel_bus_t   (lsel_bus_t),
       .field_bus_t  (field_bus_t),
       .shw_t        (shw_t),
@@ -182,7 +180,6 @@ module kw_top
       .readback_o(readback_extract),
       .slot_o    (slot_extract),
       .key_o     (key_request),
-      .window_o  (window),
       .select_o  (lane_select),
       .field_o   (field_lanes),
       .count_o   (count_extract)
@@ -192,7 +189,6 @@ module kw_top
       .CFG     (CFG),
       .slot_t  (slot_t),
       .keyq_t  (keyq_t),
-      .window_t(window_t),
       .camrd_t (camrd_t),
       .commit_t(commit_t),
       .camq_t  (camq_t),
@@ -202,7 +198,6 @@ module kw_top
       .rst_n     (reset_n),
       .slot_i    (slot_extract),
       .key_i     (key_request),
-      .window_i  (window),
       .commit_i  (cam_commit),
       .query_i   (cam_query),
       .data_o    (cam_data),

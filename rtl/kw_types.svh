@@ -57,15 +57,11 @@ typedef struct packed {
   logic signed [kw_pkg::ScoreWidth-1:0]    sell_threshold;
 } slot_t;
 
-// Key request, kw_extract to kw_instcam
+// Key, kw_extract to kw_instcam, gathered and zero-filled above its length
 typedef struct packed {
-  logic       valid;
-  logic [4:0] position;
-  logic [2:0] length_m1;
-  logic       big_endian;
+  logic                        valid;
+  logic [kw_pkg::KeyWidth-1:0] key;
 } keyq_t;
-
-typedef logic [8*kw_pkg::WindowBytes-1:0] window_t;
 
 // State RAM read, kw_instcam to kw_state (combinational)
 typedef struct packed {

@@ -54,7 +54,6 @@ module tb_msgsplit_extract;
   rbd_t                              readback_extract;
   slot_t                             slot_extract;
   keyq_t                             key_request;
-  window_t                           window;
   lsel_bus_t                         lane_select;
   field_bus_t                        field_lanes;
   cnt_ingress_t                      count_ingress;
@@ -108,7 +107,6 @@ module tb_msgsplit_extract;
       .split_t      (split_t),
       .slot_t       (slot_t),
       .keyq_t       (keyq_t),
-      .window_t     (window_t),
       .lsel_bus_t   (lsel_bus_t),
       .field_bus_t  (field_bus_t),
       .shw_t        (shw_t),
@@ -125,7 +123,6 @@ module tb_msgsplit_extract;
       .readback_o(readback_extract),
       .slot_o    (slot_extract),
       .key_o     (key_request),
-      .window_o  (window),
       .select_o  (lane_select),
       .field_o   (field_lanes),
       .count_o   (count_extract)
@@ -164,7 +161,6 @@ module tb_msgsplit_extract;
   keyq_t      exp_key                [int];
   lsel_bus_t  exp_select             [int];
   field_bus_t exp_field              [int];
-  window_t    exp_window             [int];
 
   typedef struct {
     int edge_number;
@@ -308,17 +304,10 @@ module tb_msgsplit_extract;
 
     // Default: no slot in any beat
     for (int b = 0; b < beats; b++) begin
-      window_t w;
-      w[DataWidth-1:0] = '0;
-      for (int i = 0; i < 16; i++) begin
-        w[8*(16+i)+:8] = (16 * b + i < n) ? f[16*b+i] : 8'h00;
-        w[8*i+:8] = (b > 0) ? f[16*(b-1)+i] : 8'h00;
-      end
       exp_slot[beat_edge[b]] = '0;
       exp_key[beat_edge[b]] = '0;
       exp_select[beat_edge[b]] = '0;
       exp_field[beat_edge[b]] = '0;
-      exp_window[beat_edge[b]] = w;
     end
     owner = new[beats];
     foreach (owner[b]) owner[b] = -1;
@@ -447,10 +436,11 @@ module tb_msgsplit_extract;
         if (desc_enable[active][t][d] && s + finish < e) begin
           int b = (s + finish) / 16 > first_beat ? (s + finish) / 16 : first_beat;
           keyq_t key = '0;
+          logic [FieldWidth-1:0] value;
+          value = field_value(f, s + desc_offset[active][t][d], desc_length[active][t][d],
+                              desc_big[active][t][d], 0);
           key.valid = 1'b1;
-          key.position = 5'(s + desc_offset[active][t][d] - 16 * (b - 1));
-          key.length_m1 = 3'(desc_length[active][t][d] - 1);
-          key.big_endian = 1'(desc_big[active][t][d]);
+          key.key = value[KeyWidth-1:0];
           exp_key[beat_edge[b]] = key;
         end
       end
@@ -540,9 +530,6 @@ module tb_msgsplit_extract;
         fail($sformatf(
              "selects of beat at edge %0d\n  got %p\n  exp %p", e2, lane_select, select_expected));
       end
-      if (slot_expected.valid && window !== exp_window[e2]) begin
-        fail($sformatf("window of beat at edge %0d", e2));
-      end
       if (field_lanes !== field_expected) begin
         fail($sformatf(
              "fields of beat at edge %0d\n  got %p\n  exp %p", e3, field_lanes, field_expected));
@@ -556,7 +543,6 @@ module tb_msgsplit_extract;
         exp_slot.delete(e3);
         exp_key.delete(e3);
         exp_select.delete(e3);
-        exp_window.delete(e3);
       end
       if (exp_field.exists(e3 - 1)) exp_field.delete(e3 - 1);
 
@@ -897,12 +883,6 @@ module tb_msgsplit_extract;
         s_axis_tdata[8*i+:8] = (16 * b + i < f.size()) ? f[16*b+i] : 8'($urandom);
         s_axis_tkeep[i] = 16 * b + i < f.size();
       end
-      // Keep the window model's view of bytes past the frame end
-      if (b == beats - 1) begin
-        window_t w = exp_window[beat_edge[b]];
-        w[8*16+:128] = s_axis_tdata;
-        exp_window[beat_edge[b]] = w;
-      end
       s_axis_tuser = b == 0 ? {$urandom, $urandom} : {$urandom, 31'($urandom), 1'(fcs)};
       if (b == beats - 1) s_axis_tuser[0] = 1'(fcs);
       if (b == 0) exp_timestamp.push_back(s_axis_tuser);
@@ -1113,7 +1093,6 @@ module tb_msgsplit_extract;
     exp_key.delete();
     exp_select.delete();
     exp_field.delete();
-    exp_window.delete();
     exp_accept.delete();
     model_sequence = 0;
     model_last_context = 0;

@@ -1,6 +1,8 @@
 +incdir+rtl
 dv/unit/state/tb.vlt
 rtl/kw_pkg.sv
+rtl/kw_decode.sv
+rtl/kw_mux.sv
 rtl/kw_fakeregfile_128x64_model.sv
 rtl/kw_ram_1r1w.sv
 rtl/kw_instcam.sv

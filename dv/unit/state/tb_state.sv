@@ -49,7 +49,6 @@ module tb_state;
     tb_message           message;
     bit                  has_key;
     bit          [ 63:0] key;
-    bit          [255:0] window;
     keyq_t               request;
     field_bus_t          lanes;
     bit          [ 28:0] sequence_number;
@@ -85,7 +84,6 @@ module tb_state;
   // Units under test
   slot_t      cam_slot_in;
   keyq_t      key_in;
-  window_t    window_in;
   commit_t    commit;
   camq_t      cam_query;
   camd_t      cam_data;
@@ -105,7 +103,6 @@ module tb_state;
       .CFG     (CFG),
       .slot_t  (slot_t),
       .keyq_t  (keyq_t),
-      .window_t(window_t),
       .camrd_t (camrd_t),
       .commit_t(commit_t),
       .camq_t  (camq_t),
@@ -115,7 +112,6 @@ module tb_state;
       .rst_n     (rst_n),
       .slot_i    (cam_slot_in),
       .key_i     (key_in),
-      .window_i  (window_in),
       .commit_i  (commit),
       .query_i   (cam_query),
       .data_o    (cam_data),
@@ -452,7 +448,6 @@ module tb_state;
     s = c.slot;
     cam_slot_in = '0;
     key_in = '0;
-    window_in = {8{$urandom}};
     if (s != null) begin
       cam_slot_in.valid = 1'b1;
       cam_slot_in.first = s.first;
@@ -465,7 +460,6 @@ module tb_state;
       cam_slot_in.unknown_type = s.message.unknown_type;
       if (s.has_key) begin
         key_in = s.request;
-        window_in = s.window;
       end
     end
     field_lanes = previous_slot != null ? previous_slot.lanes : random_idle_lanes();
@@ -536,29 +530,12 @@ module tb_state;
     return m;
   endfunction
 
-  // Place the key in a random window position
+  // Request the key, which arrives gathered and zero-filled above its length
   function automatic void put_key(tb_slot s, bit [63:0] key);
-    int unsigned bytes;
-    int unsigned length;
-    int unsigned position;
-    bit          big_endian;
-
-    bytes = 1;
-    for (int j = 1; j < 8; j++) if (key[8*j+:8] != 0) bytes = j + 1;
-    length = $urandom_range(8, bytes);
-    position = $urandom_range(32 - length);
-    big_endian = 1'($urandom);
     s.has_key = 1'b1;
     s.key = key;
-    s.window = {8{$urandom}};
-    for (int j = 0; j < int'(length); j++) begin
-      if (big_endian) s.window[8*(position+length-1-j)+:8] = key[8*j+:8];
-      else s.window[8*(position+j)+:8] = key[8*j+:8];
-    end
     s.request.valid = 1'b1;
-    s.request.position = 5'(position);
-    s.request.length_m1 = 3'(length - 1);
-    s.request.big_endian = big_endian;
+    s.request.key = key;
   endfunction
 
   // Deliver a few descriptors the message has not carried yet
@@ -973,7 +950,6 @@ module tb_state;
     readback_due = 1'b0;
     cam_slot_in = '0;
     key_in = '0;
-    window_in = '0;
     field_lanes = '0;
     apply_reset();
 

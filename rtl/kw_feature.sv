@@ -80,6 +80,14 @@ module kw_feature
     logic [OffsetWidth-1:0]    offset;
   } feature_cfg_t;
 
+  // Fields that a lane reads after allocation
+  typedef struct packed {
+    logic                      state;
+    logic [WordIndexWidth-1:0] word;
+    logic [ShiftWidth-1:0]     shift;
+    logic [OffsetWidth-1:0]    offset;
+  } lane_cfg_t;
+
   // Config words of one image address
   function automatic logic [31:0] image_word(feature_cfg_t entry, logic offset_word);
     logic [31:0] word;
@@ -99,25 +107,38 @@ module kw_feature
   // ------------------------------------------------------------------
   // Config banks
 
+  localparam int unsigned FeatureSlots = Copies << FeatureIndexWidth;
+  localparam int unsigned PairIndexWidth = OffsetBits - 2;
+
   feature_cfg_t [           Copies-1:0][CFG.features-1:0] feature_cfg;
 
   logic                                                   shadow_hit;
   logic         [       OffsetBits-1:0]                   shadow_offset;
   logic         [FeatureIndexWidth-1:0]                   shadow_feature;
   logic                                                   shadow_offset_word;
+  logic         [     FeatureSlots-1:0]                   shadow_select;
 
   assign shadow_hit = shadow_i.valid && shadow_i.address >= FirstWord && shadow_i.address < EndWord;
   assign shadow_offset = OffsetBits'(shadow_i.address - FirstWord);
   assign shadow_feature = shadow_offset[1+:FeatureIndexWidth];
   assign shadow_offset_word = shadow_offset[0];
 
+  // Decode the written entry once for both copies
+  kw_decode #(
+      .WIDTH(FeatureIndexWidth + 1),
+      .COUNT(FeatureSlots)
+  ) u_shadow_decode (
+      .enable_i(shadow_hit),
+      .index_i ({shadow_i.copy, shadow_feature}),
+      .select_o(shadow_select)
+  );
+
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     for (genvar f = 0; f < CFG.features; f++) begin : g_feature
       feature_cfg_t entry;
       logic         write_entry;
 
-      assign write_entry = shadow_hit && shadow_i.copy == 1'(copy) &&
-          shadow_feature == FeatureIndexWidth'(f);
+      assign write_entry = shadow_select[(copy<<FeatureIndexWidth)+f];
 
       always_ff @(posedge clk) begin
         if (write_entry && !shadow_offset_word) begin
@@ -139,22 +160,35 @@ module kw_feature
   // ------------------------------------------------------------------
   // Readback
 
-  rbd_t readback_d;
+  // A read of four aligned words covers the two words of an even and an odd feature
+  logic [ PairIndexWidth-1:0] readback_pair;
+  logic                       readback_hit;
+  rbd_t                       readback_d;
 
-  always_comb begin
-    logic [   ImageAddrWidth-1:0] address;
-    logic [       OffsetBits-1:0] offset;
-    logic [FeatureIndexWidth-1:0] feature;
+  assign readback_pair = PairIndexWidth'(readback_i.address[ImageAddrWidth-1:2] -
+                                        FirstWord[ImageAddrWidth-1:2]);
+  assign readback_hit = readback_i.valid &&
+      {readback_i.address[ImageAddrWidth-1:2], 2'b00} >= FirstWord &&
+      {readback_i.address[ImageAddrWidth-1:2], 2'b00} < EndWord;
 
-    readback_d = '0;
-    for (int k = 0; k < ReadbackWords; k++) begin
-      address = {readback_i.address[ImageAddrWidth-1:2], 2'(k)};
-      offset  = OffsetBits'(address - FirstWord);
-      feature = offset[1+:FeatureIndexWidth];
-      if (readback_i.valid && address >= FirstWord && address < EndWord) begin
-        readback_d[32*k+:32] = image_word(feature_cfg[readback_i.copy][feature], offset[0]);
-      end
+  for (genvar k = 0; k < ReadbackWords / 2; k++) begin : g_readback
+    feature_cfg_t [Copies-1:0] candidate_cfg;
+    feature_cfg_t              read_cfg;
+
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+      kw_mux #(
+          .COUNT(CFG.features),
+          .WIDTH($bits(feature_cfg_t))
+      ) u_mux (
+          .data_i  (feature_cfg[copy]),
+          .select_i({readback_pair, 1'(k)}),
+          .data_o  (candidate_cfg[copy])
+      );
     end
+
+    assign read_cfg = candidate_cfg[readback_i.copy];
+    assign readback_d[64*k+:32] = readback_hit ? image_word(read_cfg, 1'b0) : '0;
+    assign readback_d[64*k+32+:32] = readback_hit ? image_word(read_cfg, 1'b1) : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,81 +202,76 @@ module kw_feature
   // ------------------------------------------------------------------
   // E2 to E3: candidates and lane allocation
 
-  logic                                                                         slot_live;
-  logic                                                                         slot_counted;
-  logic [              1:0][CFG.features-1:0]                                   candidate;
-  logic [              1:0][CFG.features-1:0][ SourceWidth-1:0]                 source;
-  logic [              1:0][  PrefixLevels:0][CFG.features-1:0][CountWidth-1:0] prefix;
-  logic [              1:0][CFG.features-1:0]                                   granted;
-  logic [              1:0][  CountWidth-1:0]                                   total;
-  logic [OverflowWidth-1:0]                                                     overflow;
+  logic                                                     slot_live;
+  logic                                                     slot_counted;
+  feature_cfg_t [CFG.features-1:0]                          early_cfg;
+  logic         [           1:0][CFG.features-1:0]          candidate;
+  logic         [           1:0][CFG.features-1:0][SourceWidth-1:0] source;
+  logic         [           1:0][CFG.features-1:0][ CountWidth-1:0] rank;
+  logic         [           1:0][CFG.features-1:0]          granted;
+  logic         [           1:0][  CountWidth-1:0]          total;
+  logic         [           1:0][  CountWidth-1:0]          excess;
+  logic         [OverflowWidth-1:0]                         overflow;
 
   assign slot_live = slot_early_i.valid && !slot_early_i.no_model;
   assign slot_counted = slot_live && !slot_early_i.unknown_type;
+  assign early_cfg = feature_cfg[slot_early_i.context_id];
 
-  // Match each feature against the field lanes of both halves
-  always_comb begin
-    logic                             enable;
-    logic                             state;
-    logic        [DescIndexWidth-1:0] desc;
-    int unsigned                      lane;
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    // Match each feature against the field lanes of the half
+    for (genvar f = 0; f < CFG.features; f++) begin : g_feature
+      logic [HalfFieldLanes-1:0] lane_match;
 
-    candidate = '0;
-    source = '0;
-    for (int h = 0; h < 2; h++) begin
-      for (int f = 0; f < CFG.features; f++) begin
-        enable = feature_cfg[slot_early_i.context_id][f].enable;
-        state  = feature_cfg[slot_early_i.context_id][f].state;
-        desc   = feature_cfg[slot_early_i.context_id][f].desc;
+      for (genvar k = 0; k < HalfFieldLanes; k++) begin : g_lane
+        localparam int unsigned Lane = h * HalfFieldLanes + k;
+
+        assign lane_match[k] = slot_live && early_cfg[f].enable && select_i[Lane].valid &&
+            select_i[Lane].feeds && select_i[Lane].desc == early_cfg[f].desc &&
+            (!early_cfg[f].state || select_i[Lane].after_key);
+      end
+
+      always_comb begin
+        source[h][f] = '0;
         for (int k = 0; k < HalfFieldLanes; k++) begin
-          lane = h * HalfFieldLanes + k;
-          if (slot_live && enable && select_i[lane].valid && select_i[lane].feeds &&
-              select_i[lane].desc == desc && (!state || select_i[lane].after_key)) begin
-            candidate[h][f] = 1'b1;
-            source[h][f] = source[h][f] | SourceWidth'(k);
+          if (lane_match[k]) source[h][f] = source[h][f] | SourceWidth'(k);
+        end
+      end
+
+      assign candidate[h][f] = |lane_match;
+    end
+
+    // Count lower-index candidates with a parallel prefix, so the rank of every feature settles
+    // in log2(features) adder levels instead of a chain through all of them.
+    for (genvar level = 0; level <= PrefixLevels; level++) begin : g_prefix
+      logic [CFG.features-1:0][CountWidth-1:0] count;
+
+      for (genvar f = 0; f < CFG.features; f++) begin : g_feature
+        if (level == 0) begin : g_seed
+          if (f == 0) begin : g_first
+            assign count[f] = '0;
+          end else begin : g_next
+            assign count[f] = CountWidth'(candidate[h][f-1]);
           end
+        end else if (f >= (1 << (level - 1))) begin : g_add
+          assign count[f] = g_prefix[level-1].count[f] + g_prefix[level-1].count[f-(1<<(level-1))];
+        end else begin : g_pass
+          assign count[f] = g_prefix[level-1].count[f];
         end
       end
     end
-  end
 
-  // Count lower-index candidates with a parallel prefix, so the rank of every feature settles in
-  // log2(features) adder levels instead of a chain through all of them.
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      for (int f = 0; f < CFG.features; f++) begin
-        prefix[h][0][f] = (f == 0) ? '0 : CountWidth'(candidate[h][f-1]);
-      end
-      for (int level = 0; level < PrefixLevels; level++) begin
-        for (int f = 0; f < CFG.features; f++) begin
-          if (f >= (1 << level)) begin
-            prefix[h][level+1][f] = prefix[h][level][f] + prefix[h][level][f-(1<<level)];
-          end else begin
-            prefix[h][level+1][f] = prefix[h][level][f];
-          end
-        end
-      end
-      for (int f = 0; f < CFG.features; f++) begin
-        granted[h][f] = candidate[h][f] &&
-            prefix[h][PrefixLevels][f] < CountWidth'(HalfFeatureLanes);
-      end
-      total[h] = prefix[h][PrefixLevels][CFG.features-1] +
-          CountWidth'(candidate[h][CFG.features-1]);
+    for (genvar f = 0; f < CFG.features; f++) begin : g_grant
+      assign rank[h][f] = g_prefix[PrefixLevels].count[f];
+      assign granted[h][f] = candidate[h][f] && rank[h][f] < CountWidth'(HalfFeatureLanes);
     end
+
+    // Count candidates beyond the lanes of the half
+    assign total[h] = rank[h][CFG.features-1] + CountWidth'(candidate[h][CFG.features-1]);
+    assign excess[h] = total[h] > CountWidth'(HalfFeatureLanes) ?
+        total[h] - CountWidth'(HalfFeatureLanes) : '0;
   end
 
-  // Count candidates beyond the lanes of each half
-  always_comb begin
-    logic [CountWidth:0] excess;
-
-    excess = '0;
-    for (int h = 0; h < 2; h++) begin
-      if (total[h] > CountWidth'(HalfFeatureLanes)) begin
-        excess = excess + (CountWidth + 1)'(total[h] - CountWidth'(HalfFeatureLanes));
-      end
-    end
-    overflow = slot_counted ? OverflowWidth'(excess) : '0;
-  end
+  assign overflow = slot_counted ? OverflowWidth'(excess[0]) + OverflowWidth'(excess[1]) : '0;
 
   // Gather the feature of every lane
   logic [SlotFeatureLanes-1:0]                            lane_valid_d;
@@ -251,38 +280,37 @@ module kw_feature
   logic [    CFG.features-1:0]                            map_present_d;
   logic [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_d;
 
-  always_comb begin
-    int unsigned lane;
+  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_gather
+    localparam int unsigned Half = l / HalfFeatureLanes;
+    localparam logic [HalfLaneWidth-1:0] Position = HalfLaneWidth'(l % HalfFeatureLanes);
 
-    lane_valid_d   = '0;
-    lane_feature_d = '0;
-    lane_source_d  = '0;
-    for (int h = 0; h < 2; h++) begin
-      for (int j = 0; j < HalfFeatureLanes; j++) begin
-        lane = h * HalfFeatureLanes + j;
-        for (int f = 0; f < CFG.features; f++) begin
-          if (granted[h][f] && prefix[h][PrefixLevels][f][HalfLaneWidth-1:0] == HalfLaneWidth'(j))
-          begin
-            lane_valid_d[lane]   = 1'b1;
-            lane_feature_d[lane] = lane_feature_d[lane] | FeatureIndexWidth'(f);
-            lane_source_d[lane]  = lane_source_d[lane] | source[h][f];
-          end
+    logic [CFG.features-1:0] owner;
+
+    for (genvar f = 0; f < CFG.features; f++) begin : g_owner
+      assign owner[f] = granted[Half][f] && rank[Half][f][HalfLaneWidth-1:0] == Position;
+    end
+
+    always_comb begin
+      lane_feature_d[l] = '0;
+      lane_source_d[l]  = '0;
+      for (int f = 0; f < CFG.features; f++) begin
+        if (owner[f]) begin
+          lane_feature_d[l] = lane_feature_d[l] | FeatureIndexWidth'(f);
+          lane_source_d[l]  = lane_source_d[l] | source[Half][f];
         end
       end
     end
+
+    assign lane_valid_d[l] = |owner;
   end
 
   // A descriptor ends in one beat, so a feature is a candidate in one half only
-  always_comb begin
-    for (int f = 0; f < CFG.features; f++) begin
-      map_present_d[f] = granted[0][f] || granted[1][f];
-      if (granted[0][f]) begin
-        map_lane_d[f] = FeatureLaneIndexWidth'(prefix[0][PrefixLevels][f][HalfLaneWidth-1:0]);
-      end else begin
-        map_lane_d[f] = FeatureLaneIndexWidth'(HalfFeatureLanes) +
-            FeatureLaneIndexWidth'(prefix[1][PrefixLevels][f][HalfLaneWidth-1:0]);
-      end
-    end
+  for (genvar f = 0; f < CFG.features; f++) begin : g_map
+    assign map_present_d[f] = granted[0][f] || granted[1][f];
+    assign map_lane_d[f] = granted[0][f] ?
+        FeatureLaneIndexWidth'(rank[0][f][HalfLaneWidth-1:0]) :
+        FeatureLaneIndexWidth'(HalfFeatureLanes) +
+        FeatureLaneIndexWidth'(rank[1][f][HalfLaneWidth-1:0]);
   end
 
   logic [SlotFeatureLanes-1:0]                            lane_valid_e3;
@@ -318,23 +346,64 @@ module kw_feature
   logic         [SlotFeatureLanes-1:0]                            lane_valid_e4;
   logic         [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e4;
   logic signed  [SlotFeatureLanes-1:0][      DifferenceWidth-1:0] difference_e4;
-  logic signed  [SlotFeatureLanes-1:0][      DifferenceWidth-1:0] difference_d;
   logic         [SlotFeatureLanes-1:0]                            state_e4;
   logic         [SlotFeatureLanes-1:0][       WordIndexWidth-1:0] word_e4;
   logic         [SlotFeatureLanes-1:0][           ShiftWidth-1:0] shift_e4;
-  feature_cfg_t [SlotFeatureLanes-1:0]                            lane_cfg;
   logic         [    CFG.features-1:0]                            map_present_e4;
   logic         [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_e4;
+  lane_cfg_t    [    CFG.features-1:0]                            slot_cfg;
 
-  always_comb begin
-    int unsigned                  field_lane;
-    logic signed [FieldWidth-1:0] field;
+  // Pick the slot's copy once for all lanes
+  for (genvar f = 0; f < CFG.features; f++) begin : g_slot_cfg
+    assign slot_cfg[f] = '{
+        state: feature_cfg[context_e3][f].state,
+        word: feature_cfg[context_e3][f].word,
+        shift: feature_cfg[context_e3][f].shift,
+        offset: feature_cfg[context_e3][f].offset
+    };
+  end
 
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      lane_cfg[l] = feature_cfg[context_e3][lane_feature_e3[l]];
-      field_lane = (l / HalfFeatureLanes) * HalfFieldLanes + int'(lane_source_e3[l]);
-      field = $signed(field_i[field_lane].value[FieldWidth-1:0]);
-      difference_d[l] = DifferenceWidth'(field) - DifferenceWidth'($signed(lane_cfg[l].offset));
+  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_offset
+    localparam int unsigned FirstFieldLane = (l / HalfFeatureLanes) * HalfFieldLanes;
+
+    field_bus_t                                         half_fields;
+    logic         [HalfFieldLanes-1:0][FieldWidth-1:0] half_values;
+    logic signed  [    FieldWidth-1:0]                  field;
+    lane_cfg_t                                          lane_cfg;
+    logic signed  [DifferenceWidth-1:0]                 difference;
+
+    assign half_fields = field_i;
+
+    for (genvar k = 0; k < HalfFieldLanes; k++) begin : g_value
+      assign half_values[k] = half_fields[FirstFieldLane+k].value;
+    end
+
+    kw_mux #(
+        .COUNT(HalfFieldLanes),
+        .WIDTH(FieldWidth)
+    ) u_field (
+        .data_i  (half_values),
+        .select_i(lane_source_e3[l]),
+        .data_o  (field)
+    );
+
+    kw_mux #(
+        .COUNT(CFG.features),
+        .WIDTH($bits(lane_cfg_t))
+    ) u_config (
+        .data_i  (slot_cfg),
+        .select_i(lane_feature_e3[l]),
+        .data_o  (lane_cfg)
+    );
+
+    assign difference = DifferenceWidth'(field) - DifferenceWidth'($signed(lane_cfg.offset));
+
+    always_ff @(posedge clk) begin
+      lane_feature_e4[l] <= lane_feature_e3[l];
+      difference_e4[l] <= difference;
+      state_e4[l] <= lane_cfg.state;
+      word_e4[l] <= lane_cfg.word;
+      shift_e4[l] <= lane_cfg.shift;
     end
   end
 
@@ -350,13 +419,6 @@ module kw_feature
 
   always_ff @(posedge clk) begin
     map_lane_e4 <= map_lane_e3;
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      lane_feature_e4[l] <= lane_feature_e3[l];
-      difference_e4[l] <= difference_d[l];
-      state_e4[l] <= lane_cfg[l].state;
-      word_e4[l] <= lane_cfg[l].word;
-      shift_e4[l] <= lane_cfg[l].shift;
-    end
   end
 
   // ------------------------------------------------------------------
@@ -364,27 +426,31 @@ module kw_feature
 
   logic signed [SlotFeatureLanes-1:0][FeatureWidth-1:0] value_d;
 
-  always_comb begin
-    logic signed [ResultWidth-1:0] subtrahend;
-    logic signed [ResultWidth-1:0] result;
-    logic signed [ResultWidth-1:0] shifted;
-    logic                          in_range;
+  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_value
+    logic        [    StateWidth-1:0] word;
+    logic signed [   ResultWidth-1:0] subtrahend;
+    logic signed [   ResultWidth-1:0] result;
+    logic signed [   ResultWidth-1:0] shifted;
+    logic                             in_range;
 
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      subtrahend = state_e4[l] ? ResultWidth'($signed(words_i[word_e4[l]])) : '0;
-      result = ResultWidth'($signed(difference_e4[l])) - subtrahend;
-      shifted = result >>> shift_e4[l];
+    kw_mux #(
+        .COUNT(CFG.state_words),
+        .WIDTH(StateWidth)
+    ) u_word (
+        .data_i  (words_i),
+        .select_i(word_e4[l]),
+        .data_o  (word)
+    );
 
-      // Check that every bit above the result sign repeats it
-      in_range = &shifted[ResultWidth-1:FeatureWidth-1] || ~|shifted[ResultWidth-1:FeatureWidth-1];
-      if (in_range) begin
-        value_d[l] = shifted[FeatureWidth-1:0];
-      end else if (shifted[ResultWidth-1]) begin
-        value_d[l] = FeatureMin;
-      end else begin
-        value_d[l] = FeatureMax;
-      end
-    end
+    assign subtrahend = state_e4[l] ? ResultWidth'($signed(word)) : '0;
+    assign result = ResultWidth'($signed(difference_e4[l])) - subtrahend;
+    assign shifted = result >>> shift_e4[l];
+
+    // Check that every bit above the result sign repeats it
+    assign in_range = &shifted[ResultWidth-1:FeatureWidth-1] ||
+        ~|shifted[ResultWidth-1:FeatureWidth-1];
+    assign value_d[l] = in_range ? shifted[FeatureWidth-1:0] :
+        shifted[ResultWidth-1] ? FeatureMin : FeatureMax;
   end
 
   logic        [SlotFeatureLanes-1:0]                        lane_valid_e5;
@@ -409,18 +475,18 @@ module kw_feature
   // ------------------------------------------------------------------
   // Outputs
 
-  always_comb begin
-    for (int f = 0; f < CFG.features; f++) begin
-      map_o[f].present = map_present_e4[f];
-      map_o[f].lane = map_lane_e4[f];
-    end
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      lane_o[l].valid   = lane_valid_e5[l];
-      lane_o[l].feature = lane_feature_e5[l];
-      lane_o[l].value   = value_e5[l];
-    end
-    count_o.feature_overflow = overflow_e3;
+  for (genvar f = 0; f < CFG.features; f++) begin : g_map_out
+    assign map_o[f].present = map_present_e4[f];
+    assign map_o[f].lane = map_lane_e4[f];
   end
+
+  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_lane_out
+    assign lane_o[l].valid   = lane_valid_e5[l];
+    assign lane_o[l].feature = lane_feature_e5[l];
+    assign lane_o[l].value   = value_e5[l];
+  end
+
+  assign count_o.feature_overflow = overflow_e3;
 
   // ------------------------------------------------------------------
   // Assertions

@@ -47,6 +47,7 @@ module kw_state
   localparam int unsigned WordsPerRead = 4;
   localparam int unsigned TypeStrideWidth = $clog2(ImageTypeStride);
   localparam int unsigned TypeSlotWidth = ImageAddrWidth - TypeStrideWidth;
+  localparam int unsigned TypeSlots = Copies << TypeIndexWidth;
 
   // Image word fields of TYPE[t].UPDATE[w]
   localparam int unsigned OpLsb = 16;
@@ -65,19 +66,44 @@ module kw_state
     MODE_CLEAR
   } mode_e;
 
+  // Decode the rule address once, by copy and type and by word
+  logic                      rule_region;
+  logic [ImageAddrWidth-1:0] rule_relative;
+  logic [     TypeSlots-1:0] write_slot;
+  logic [ImageTypeStride-1:0] write_offset;
+
+  assign rule_relative = shadow_i.address - ImageAddrWidth'(ImageTypeBase);
+  assign rule_region = shadow_i.valid &&
+      32'(rule_relative[ImageAddrWidth-1:TypeStrideWidth]) < Types;
+
+  kw_decode #(
+      .WIDTH(TypeIndexWidth + 1),
+      .COUNT(TypeSlots)
+  ) u_slot_decode (
+      .enable_i(rule_region),
+      .index_i ({shadow_i.copy, rule_relative[TypeStrideWidth+:TypeIndexWidth]}),
+      .select_o(write_slot)
+  );
+
+  kw_decode #(
+      .WIDTH(TypeStrideWidth),
+      .COUNT(ImageTypeStride)
+  ) u_offset_decode (
+      .enable_i(1'b1),
+      .index_i (rule_relative[TypeStrideWidth-1:0]),
+      .select_o(write_offset)
+  );
+
   // Update rules, two copies
-  rule_t rules[Copies][Types][Words];
+  rule_t [Copies-1:0][Types-1:0][Words-1:0] rules;
 
   for (genvar c = 0; c < Copies; c++) begin : g_copy
     for (genvar t = 0; t < Types; t++) begin : g_type
       for (genvar w = 0; w < Words; w++) begin : g_word
-        localparam logic [ImageAddrWidth-1:0] Address =
-            ImageAddrWidth'(ImageTypeBase + t * ImageTypeStride + ImageTypeUpdateBase + w);
-
         rule_t rule_q;
 
         always_ff @(posedge clk) begin
-          if (shadow_i.valid && shadow_i.copy == 1'(c) && shadow_i.address == Address) begin
+          if (write_slot[(c<<TypeIndexWidth)+t] && write_offset[ImageTypeUpdateBase+w]) begin
             rule_q <= '{
                 op: shadow_i.data[OpLsb+:OpWidth],
                 desc: shadow_i.data[DescLsb+:DescIndexWidth]
@@ -298,14 +324,34 @@ module kw_state
 
   // Instrument valid bits
   logic [Entries-1:0] entry_valid_q;
+  logic [Entries-1:0] clear_select;
+  logic [Entries-1:0] write_select;
+
+  kw_decode #(
+      .WIDTH(InstIndexWidth),
+      .COUNT(Entries)
+  ) u_clear_decode (
+      .enable_i(commit_clear),
+      .index_i (commit_i.index),
+      .select_o(clear_select)
+  );
+
+  kw_decode #(
+      .WIDTH(InstIndexWidth),
+      .COUNT(Entries)
+  ) u_write_decode (
+      .enable_i(write_enable),
+      .index_i (pending_index_q),
+      .select_o(write_select)
+  );
 
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[i] <= 1'b0;
-      end else if (commit_clear && commit_i.index == InstIndexWidth'(i)) begin
+      end else if (clear_select[i]) begin
         entry_valid_q[i] <= 1'b0;
-      end else if (write_enable && pending_index_q == InstIndexWidth'(i)) begin
+      end else if (write_select[i]) begin
         entry_valid_q[i] <= 1'b1;
       end
     end
@@ -455,32 +501,60 @@ module kw_state
     end
   end
 
-  // Read back the update rules
-  rbd_t readback_words;
+  // Read back the update rules, of one type for all four words
+  logic [ ImageAddrWidth-3:0]                        read_group;
+  logic [  TypeSlotWidth-1:0]                        read_type;
+  logic                                              read_type_valid;
+  rule_t [        Copies-1:0][Words-1:0]             copy_rules;
+  rule_t [         Words-1:0]                        type_rules;
+  rbd_t                                              readback_words;
 
-  always_comb begin
-    readback_words = '0;
-    for (int k = 0; k < WordsPerRead; k++) begin
-      logic  [ ImageAddrWidth-1:0] address;
-      logic  [ ImageAddrWidth-1:0] relative;
-      logic  [  TypeSlotWidth-1:0] type_slot;
-      logic  [TypeStrideWidth-1:0] offset;
-      logic  [TypeStrideWidth-1:0] word;
-      rule_t                       rule;
+  assign read_group = readback_i.address[ImageAddrWidth-1:2] - (ImageAddrWidth - 2)'(ImageTypeBase / 4);
+  assign read_type = read_group[ImageAddrWidth-3:TypeStrideWidth-2];
+  assign read_type_valid = readback_i.valid && 32'(read_type) < Types;
 
-      address = {readback_i.address[ImageAddrWidth-1:2], 2'(k)};
-      relative = address - ImageAddrWidth'(ImageTypeBase);
-      type_slot = relative[ImageAddrWidth-1:TypeStrideWidth];
-      offset = relative[TypeStrideWidth-1:0];
-      word = offset - TypeStrideWidth'(ImageTypeUpdateBase);
-      rule = '0;
-      if (readback_i.valid && 32'(type_slot) < Types && 32'(offset) >= ImageTypeUpdateBase &&
-          32'(word) < Words) begin
-        rule = rules[readback_i.copy][type_slot[TypeIndexWidth-1:0]][word[WordIndexWidth-1:0]];
+  for (genvar c = 0; c < Copies; c++) begin : g_read_copy
+    kw_mux #(
+        .COUNT(Types),
+        .WIDTH($bits(rule_t) * Words)
+    ) u_type (
+        .data_i  (rules[c]),
+        .select_i(read_type[TypeIndexWidth-1:0]),
+        .data_o  (copy_rules[c])
+    );
+  end
+
+  assign type_rules = copy_rules[readback_i.copy];
+
+  for (genvar k = 0; k < WordsPerRead; k++) begin : g_read_word
+    logic [TypeStrideWidth-1:0] offset;
+    logic [TypeStrideWidth-1:0] word;
+    logic                       hit;
+    rule_t                      rule;
+    logic [                31:0] value;
+
+    assign offset = {read_group[TypeStrideWidth-3:0], 2'(k)};
+    assign word = offset - TypeStrideWidth'(ImageTypeUpdateBase);
+    assign hit = read_type_valid && 32'(offset) >= ImageTypeUpdateBase && 32'(word) < Words;
+
+    kw_mux #(
+        .COUNT(Words),
+        .WIDTH($bits(rule_t))
+    ) u_word (
+        .data_i  (type_rules),
+        .select_i(word[WordIndexWidth-1:0]),
+        .data_o  (rule)
+    );
+
+    always_comb begin
+      value = '0;
+      if (hit) begin
+        value[OpLsb+:OpWidth] = rule.op;
+        value[DescLsb+:DescIndexWidth] = rule.desc;
       end
-      readback_words[32*k+OpLsb+:OpWidth] = rule.op;
-      readback_words[32*k+DescLsb+:DescIndexWidth] = rule.desc;
     end
+
+    assign readback_words[32*k+:32] = value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

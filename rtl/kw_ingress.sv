@@ -126,18 +126,19 @@ module kw_ingress
   logic                        live_q;
   logic [        TagWidth-1:0] tag_q;
 
-  // Keep count of the beat
+  // Count the kept bytes, a run from byte 0 on a last beat
+  logic [      CountWidth-1:0] keep_ones;
   logic [      CountWidth-1:0] keep_count;
 
-  always_comb begin
-    keep_count = CountWidth'(BeatBytes);
-    if (last_q) begin
-      keep_count = '0;
-      for (int i = 0; i < BeatBytes; i++) begin
-        if (keep_q[i]) keep_count = CountWidth'(i + 1);
-      end
-    end
-  end
+  kw_count_ones #(
+      .WIDTH      (BeatBytes),
+      .COUNT_WIDTH(CountWidth)
+  ) u_keep_count (
+      .bits_i (keep_q),
+      .count_o(keep_ones)
+  );
+
+  assign keep_count = last_q ? keep_ones : CountWidth'(BeatBytes);
 
   // Ethernet header and tag
   logic [                15:0] ether_type;
@@ -214,17 +215,37 @@ module kw_ingress
 
   assign header_end = port_offset_q - PortToHeaderEnd;
 
-  always_comb begin
+  // Mask the header words of the beat
+  logic [BeatWords-1:0][WordSumWidth-1:0] header_word;
+
+  for (genvar i = 0; i < BeatWords; i++) begin : g_header_word
     logic [FrameOffsetWidth-1:0] word_offset;
-    word_sum = first ? '0 : WordSumWidth'(checksum_q);
-    for (int i = 0; i < BeatWords; i++) begin
-      word_offset = {index, PositionWidth'(2 * i)};
-      if (word_offset >= ip_start && (index <= 1 || word_offset < header_end)) begin
-        word_sum = word_sum + WordSumWidth'({byte_at(data_q, 2 * i), byte_at(data_q, 2 * i + 1)});
+
+    assign word_offset = {index, PositionWidth'(2 * i)};
+    assign header_word[i] = word_offset >= ip_start && (index <= 1 || word_offset < header_end) ?
+        WordSumWidth'({byte_at(data_q, 2 * i), byte_at(data_q, 2 * i + 1)}) : '0;
+  end
+
+  // Add them in a balanced tree
+  localparam int unsigned SumLevels = $clog2(BeatWords);
+
+  for (genvar level = 0; level <= SumLevels; level++) begin : g_sum
+    localparam int unsigned Nodes = BeatWords >> level;
+
+    logic [Nodes-1:0][WordSumWidth-1:0] sum;
+
+    for (genvar n = 0; n < Nodes; n++) begin : g_node
+      if (level == 0) begin : g_leaf
+        assign sum[n] = header_word[n];
+      end else begin : g_pair
+        assign sum[n] = g_sum[level-1].sum[2*n] + g_sum[level-1].sum[2*n+1];
       end
     end
-    checksum_next = ChecksumWidth'(word_sum[15:0]) + ChecksumWidth'(word_sum[WordSumWidth-1:16]);
   end
+
+  assign word_sum = g_sum[SumLevels].sum[0] + (first ? '0 : WordSumWidth'(checksum_q));
+  assign checksum_next = ChecksumWidth'(word_sum[15:0]) +
+      ChecksumWidth'(word_sum[WordSumWidth-1:16]);
 
   // Destination address and filter
   logic                    address_here;
@@ -247,17 +268,17 @@ module kw_ingress
       data_q, 1
   )};
 
-  always_comb begin
-    filter_pass = 1'b0;
-    for (int k = 0; k < CFG.filters; k++) begin
-      group_match[k] = address_here ? frame_config_q.filter[k].group == address : group_match_q[k];
-      if (frame_config_q.filter[k].enable &&
-          (!frame_config_q.filter[k].port_enable || frame_config_q.filter[k].port == udp_port) &&
-          (!frame_config_q.filter[k].group_enable || group_match[k])) begin
-        filter_pass = 1'b1;
-      end
-    end
+  logic [ CFG.filters-1:0] filter_hit;
+
+  for (genvar k = 0; k < CFG.filters; k++) begin : g_filter
+    assign group_match[k] = address_here ? frame_config_q.filter[k].group == address :
+        group_match_q[k];
+    assign filter_hit[k] = frame_config_q.filter[k].enable &&
+        (!frame_config_q.filter[k].port_enable || frame_config_q.filter[k].port == udp_port) &&
+        (!frame_config_q.filter[k].group_enable || group_match[k]);
   end
+
+  assign filter_pass = |filter_hit;
 
   // Payload geometry
   logic [FrameOffsetWidth-1:0] payload_offset;

@@ -98,8 +98,8 @@ edge, what is registered for that beat's slot and which struct carries it.
        copies (``kw_extract``)
      - ``frame_t``, ``split_t``
    * - E2
-     - slot, lane selects, key request, window, outcome event (``kw_extract``)
-     - ``slot_t``, ``lsel_bus_t``, ``keyq_t``, ``window_t``
+     - slot, lane selects, gathered key, outcome event (``kw_extract``)
+     - ``slot_t``, ``lsel_bus_t``, ``keyq_t``
    * - E3
      - field lanes (``kw_extract``); instrument index and stale flag (``kw_instcam``); the state RAM
        samples the index; feature lane allocation (``kw_feature``)
@@ -123,6 +123,10 @@ edge, what is registered for that beat's slot and which struct carries it.
    * - E9
      - record in the port register (``kw_align``)
      - ``kw_record_t``
+
+``kw_extract`` gathers the key from the window in the cycle before E2 and registers it zero-filled
+above its length in ``keyq_t``. ``kw_instcam`` then has the whole cycle from E2 for the compare with
+256 entries, the lowest-index encoder and the state RAM address.
 
 Three paths between the scoring units cross a unit boundary without a register, and each is
 deliberate. ``kw_instcam``'s
@@ -249,6 +253,11 @@ Storage
    * - Everything else
      - 
      - flops, written as per-entry registers
+
+Front-end stores are decoded with ``kw_decode``, a one-hot decoder that resolves one index bit per
+level, and read with ``kw_mux``, a balanced tree of 2:1 multiplexers. Counts of set bits use
+``kw_count_ones``, a balanced adder tree. Per-entry logic sits in generate scopes. This keeps the
+netlist of each front-end unit linear in the number of entries.
 
 ``kw_ram_1r1w`` has parameters ``DEPTH`` and ``WIDTH``, a read port (``read_enable_i``,
 ``read_address_i``, and ``read_data_o`` one cycle later, held while the enable is low) and a write

@@ -256,8 +256,10 @@ Storage
 
 Front-end stores are decoded with ``kw_decode``, a one-hot decoder that resolves one index bit per
 level, and read with ``kw_mux``, a balanced tree of 2:1 multiplexers. Counts of set bits use
-``kw_count_ones``, a balanced adder tree. Per-entry logic sits in generate scopes. This keeps the
-netlist of each front-end unit linear in the number of entries.
+``kw_count_ones``, a balanced adder tree. Per-entry logic sits in generate scopes, so the stores
+grow linearly with their entries. Two parts grow faster by design: ``kw_extract`` compares the end
+offsets of every pair of descriptors to order the lanes, and ``kw_feature`` ranks features with a
+parallel prefix of log2(features) levels.
 
 ``kw_ram_1r1w`` has parameters ``DEPTH`` and ``WIDTH``, a read port (``read_enable_i``,
 ``read_address_i``, and ``read_data_o`` one cycle later, held while the enable is low) and a write

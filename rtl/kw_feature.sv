@@ -243,6 +243,8 @@ module kw_feature
     // Count lower-index candidates with a parallel prefix, so the rank of every feature settles
     // in log2(features) adder levels instead of a chain through all of them.
     for (genvar level = 0; level <= PrefixLevels; level++) begin : g_prefix
+      localparam int unsigned Span = (1 << level) / 2;
+
       logic [CFG.features-1:0][CountWidth-1:0] count;
 
       for (genvar f = 0; f < CFG.features; f++) begin : g_feature
@@ -252,8 +254,8 @@ module kw_feature
           end else begin : g_next
             assign count[f] = CountWidth'(candidate[h][f-1]);
           end
-        end else if (f >= (1 << (level - 1))) begin : g_add
-          assign count[f] = g_prefix[level-1].count[f] + g_prefix[level-1].count[f-(1<<(level-1))];
+        end else if (f >= Span) begin : g_add
+          assign count[f] = g_prefix[level-1].count[f] + g_prefix[level-1].count[f-Span];
         end else begin : g_pass
           assign count[f] = g_prefix[level-1].count[f];
         end

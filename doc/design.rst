@@ -128,11 +128,13 @@ edge, what is registered for that beat's slot and which struct carries it.
 above its length in ``keyq_t``. ``kw_instcam`` then has the whole cycle from E2 for the compare with
 256 entries, the lowest-index encoder and the state RAM address.
 
-Three paths between the scoring units cross a unit boundary without a register, and each is
-deliberate. ``kw_instcam``'s
+Five paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
 encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
 ``kw_tree``'s path logic (``dirs_t``). ``kw_tree``'s final add and threshold compare drive
-``kw_align``'s port register (``score_t``). Every other unit output is registered.
+``kw_align``'s port register (``score_t``). In the front end, ``kw_ingress`` decodes ``beat_t`` from
+its capture flops for ``kw_msgsplit``, and the E0 fields of ``split_t`` drive ``kw_extract``'s type
+lookup. ``syn/kw.sdc`` gives each of them a share of the period. Every other unit output is
+registered.
 
 ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract`` share the cycles from E0 to E3 and agree among
 themselves on ``beat_t`` and ``split_t``. Their outputs from E2 on are the contract for the rest.

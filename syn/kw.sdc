@@ -27,7 +27,7 @@ set_output_delay -clock clk -max $boundary_max $outputs
 set_output_delay -clock clk -min $output_min $outputs
 
 # Combinational crossings between units
-# Three unit outputs are not registered. Each crossing gets one period, shared between the
+# Five unit outputs are not registered. Each crossing gets one period, shared between the
 # producer (output delay) and the consumer (input delay). A port list that is empty in the
 # current design is skipped.
 proc kw_budget {pattern direction delay} {
@@ -58,6 +58,13 @@ kw_budget dirs_i* in [expr {$clock_period / 2}]
 # needs 900 ps.
 kw_budget score_o* out 900
 kw_budget score_i* in [expr {$clock_period - 900}]
+
+# The payload beat of kw_ingress carries its parse results into the message map of kw_msgsplit,
+# and the E0 fields of that map drive the type lookup of kw_extract. Both split the period evenly.
+kw_budget beat_o* out [expr {$clock_period / 2}]
+kw_budget beat_i* in [expr {$clock_period / 2}]
+kw_budget split_o* out [expr {$clock_period / 2}]
+kw_budget split_i* in [expr {$clock_period / 2}]
 
 # Reset
 # At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release

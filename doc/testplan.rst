@@ -3,14 +3,16 @@ Kawau-GBDT test plan
 
 The top-level testbench drives the block only through its ports. A scapy generator writes the feed
 definition and the frames of a test, and the SystemVerilog testbench reads them, draws its own
-random ensembles from the seed, loads everything through AXI4-Lite and checks every record, log
-copy and counter against one transaction-level reference model. The model, the tests and this plan
+random ensembles, traffic shape, live write timing and swap points with constrained randomization,
+loads everything through AXI4-Lite and checks every record, log copy and counter against one
+transaction-level reference model. The model, the tests and this plan
 are written from the interface specification alone.
 
 Testbench
 ---------
 
-The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module, ``tb_top``.
+The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv``, which includes the random
+stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
 
 .. list-table::
    :header-rows: 1
@@ -18,13 +20,31 @@ The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module,
    * - Class
      - Role
    * - ``kw_ensemble``
-     - draws a model that passes the ARM checks: features with offsets, shifts and state words,
-       pool runs with sorted thresholds, nodes with default directions, leaves, bias and update rules
+     - draws a model that passes the ARM checks, from the bias and the parts below, writes it into a
+       ``kw_image`` and checks the pool rule on the result
+   * - ``kw_feature_draw``
+     - one feature: enable, descriptor among those a type enables, state word, shift and offset
+   * - ``kw_pool_run``
+     - one feature's run: its length, the unused stretch before it, and sorted thresholds
+   * - ``kw_tree_draw``
+     - one tree: its leaf range, share of right default directions and share of node ranks inside
+       the feature's run, then its 63 nodes and 64 leaves
+   * - ``kw_type_rules``
+     - the eight update rules of one type
+   * - ``kw_act_table``
+     - ``INST_ACT`` thresholds of every instrument, some with sell at or above buy
+   * - ``kw_traffic_shape``
+     - idle gaps and back-to-back bursts of frames, with new limits every 16 to 96 frames
+   * - ``kw_live_write``
+     - the beat of a frame at which an ``INST_CAM`` or ``INST_ACT`` write is issued, inside the
+       window of the frames file, and the write as the model sees it
+   * - ``kw_swap_point``
+     - the idle time before an ARM, and the context in use from a sequence number on
    * - ``kw_image``
      - one copy of the context image, with the implemented-bit masks and zlib's CRC-32
    * - ``kw_stream_driver``
-     - drives frames on ``s_axis`` with the idle gaps of the frames file and records the edge of
-       every beat
+     - drives frames on ``s_axis`` with the idle gaps that ``kw_traffic_shape`` drew and records the
+       edge of every beat
    * - ``kw_axil_driver``
      - AXI4-Lite master with one write and one read in flight; register addresses come from
        ``sw/kw_regs.h`` through ``dv/tb/kw_dpi.c``
@@ -37,6 +57,21 @@ The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module,
    * - ``kw_scoreboard``
      - compares records in order, bit for bit and edge for edge, measures L and its spread, and
        checks the log stream against the records and the FIFO depth
+
+Each random class has ``rand`` fields and ``constraint`` blocks, and ``randomize()`` solves them
+with z3, which must be on ``PATH``. A failed ``randomize()`` ends the test. Every object is seeded
+from the test seed before it is drawn, so a seed always gives the same run. Percentages that
+choose between branches of a constraint are drawn before the solver runs, because the solver's
+bit pinning favours the branch that leaves a wide field free. Per-node, per-leaf, per-threshold,
+per-instrument, per-frame and per-cycle values are drawn from ``kw_rng`` within the limits that
+``randomize()`` chose, in ``post_randomize()`` or where they are used, because ``randomize()``
+manages only about 100 calls a second.
+
+The generator fixes what the frames hold: layouts, message lengths and start alignments. For each
+frame it writes the least idle gap the test needs. ``kw_traffic_shape`` draws a gap of at most the
+feed option ``idle_max`` (40 unless set, 0 in ``rate``, ``latency_sweep``, ``log`` and
+``swap_under_load``), and the larger of the two is used. For each live write it writes a window of beats, and ``kw_live_write`` draws
+the beat, keeping the writes of one frame in order.
 
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the

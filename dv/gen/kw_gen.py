@@ -17,18 +17,21 @@ feed.txt
   inst INDEX KEY
   option NAME VALUE
 
-  Types and descriptors not listed are disabled. An option shapes the ensemble that the testbench
-  draws (for example which descriptors features may use, or whether features use state words).
+  Types and descriptors not listed are disabled. An option shapes the ensemble or the traffic that
+  the testbench draws (for example which descriptors features may use, whether features use state
+  words, or idle_max, the longest idle gap it may put between frames, 0 for back to back).
 
 frames.txt
   frame GAP FCS TIMESTAMP HEXBYTES
   framing HDR_LEN LEN_OFFSET LEN_WIDE LEN_BIG_ENDIAN LEN_ADJUST TYPE_OFFSET
-  cam BEAT INDEX KEY VALID CLEAR
-  act BEAT INDEX BUY SELL
+  cam FIRST LAST INDEX KEY VALID CLEAR
+  act FIRST LAST INDEX BUY SELL
 
-  GAP is the number of idle cycles before the frame's first beat. A framing line is applied while
-  the line is idle, before the next frame. A cam or act line belongs to the next frame line and is
-  issued on AXI4-Lite when that frame's beat BEAT (counted from 0) is transferred.
+  GAP is the least number of idle cycles before the frame's first beat; the testbench draws the
+  actual gap. A framing line is applied while the line is idle, before the next frame. A cam or act
+  line belongs to the next frame line and is issued on AXI4-Lite when that frame's beat B (counted
+  from 0) is transferred. The testbench draws B from FIRST to LAST, and the writes of one frame in
+  their order.
 """
 
 import argparse
@@ -378,9 +381,7 @@ class Profile:
             body += bytes(self.rng.randrange(256) for _ in range(remnant))
         return body
 
-    def frame(self, payload, gap=None, fcs=0, actions=(), **kw):
-        if gap is None:
-            gap = self.rng.choice([0, 0, 1, 2, self.rng.randrange(0, 40)])
+    def frame(self, payload, gap=0, fcs=0, actions=(), **kw):
         if "dport" not in kw:
             kw["dport"], kw["dst"] = accepted_destination(self.rng)
         data = build_frame(self.rng, payload, **kw)
@@ -428,8 +429,7 @@ def random_frames(prof, count, kinds=True, fcs_rate=0):
         msgs = [prof.mixed_message() if kinds else prof.message() for _ in range(n_msgs)]
         if pick < 3:
             # Runt
-            prof.stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(1, 17))),
-                            gap=rng.randrange(3), fcs=fcs)
+            prof.stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(1, 17))), fcs=fcs)
         elif pick < 6:
             prof.frame(prof.datagram(msgs), fcs=fcs, bad_checksum=True, vlan=vlan, options=options)
         elif pick < 8:
@@ -496,6 +496,7 @@ def gen_sweep(rng, rate=False, beats=0):
                                       extra=2, max_offset=12)
     for n, i in enumerate(rng.sample(range(256), 16)):
         feed.insts[i] = rng.randrange(1 << 16)
+    feed.options["idle_max"] = 0
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     if rate:
@@ -527,13 +528,13 @@ def gen_rate(rng, beats=100000):
 
 def gen_soak(rng, messages=200000):
     feed = base_feed(rng, n_types=6)
+    feed.options["idle_max"] = 20
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     while stim.messages < messages:
         n_msgs = rng.randrange(1, 9)
         msgs = [prof.mixed_message() for _ in range(n_msgs)]
-        prof.frame(prof.datagram(msgs), gap=rng.choice([0, 0, 0, 1, rng.randrange(20)]),
-                   vlan=rng.choice([None, 3]), options=rng.choice([0, 0, 2]))
+        prof.frame(prof.datagram(msgs), vlan=rng.choice([None, 3]), options=rng.choice([0, 0, 2]))
     return feed, stim
 
 
@@ -547,6 +548,7 @@ def gen_swap(rng):
 
 def gen_swap_under_load(rng):
     feed = base_feed(rng, n_types=4)
+    feed.options["idle_max"] = 0
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     for _ in range(200):
@@ -580,7 +582,7 @@ def gen_shared_beat(rng):
             t = rng.choice([0, 1])
             lay = feed.types[t]
             msgs.append(prof.message(t, length=lay.trigger_end + 1 + rng.randrange(0, 9)))
-        prof.frame(prof.datagram(msgs), gap=rng.choice([0, 0, 3]))
+        prof.frame(prof.datagram(msgs))
     return feed, stim
 
 
@@ -603,7 +605,7 @@ def gen_field_after_trigger(rng):
         stim.framing(fr)
         prof.framing = fr
         header = bytes(fr.hdr_len)
-        prof.frame(prof.datagram([msg, msg], header=header), gap=2)
+        prof.frame(prof.datagram([msg, msg], header=header))
     return feed, stim
 
 
@@ -626,7 +628,7 @@ def gen_state_before_key(rng):
         stim.framing(fr)
         prof.framing = fr
         for _ in range(20):
-            prof.frame(prof.datagram([prof.message(0, length=32)]), gap=3)
+            prof.frame(prof.datagram([prof.message(0, length=32)]))
     return feed, stim
 
 
@@ -644,7 +646,7 @@ def gen_no_feature_lanes(rng):
     prof = Profile(rng, feed, stim)
     for _ in range(60):
         order = [rng.choice([0, 1]) for _ in range(rng.randrange(2, 9))]
-        prof.frame(prof.datagram([prof.message(t) for t in order]), gap=rng.choice([0, 2]))
+        prof.frame(prof.datagram([prof.message(t) for t in order]))
     return feed, stim
 
 
@@ -657,28 +659,31 @@ def long_message_actions(prof, t, kind):
     bits = 8 * layout.descs[layout.key].length
     while key >= (1 << bits):
         index, key = rng.choice(sorted(feed.insts.items()))
-    # Long enough that two serial commits finish eight cycles before the end
+    # Long enough that two serial commits issued by the last beat of their windows finish well
+    # over eight cycles before the end
     length = 1400
     msg = build_message(rng, feed, prof.framing, layout, length, key)
     start = payload_offset() + prof.framing.hdr_len
     key_beat = (start + layout.key_end) // BEAT
-    act_beat = key_beat + 10
+    # A write issued eight beats after the key beat or later is not seen by the lookup
+    first = "%d %d" % (key_beat + 8, key_beat + 28)
+    second = "%d %d" % (key_beat + 8, key_beat + 44)
     actions = []
     if kind in ("rewrite", "clear"):
         new_key = rng.randrange(1 << bits)
-        actions.append("cam %d %d 0x%016x 1 %d" % (act_beat, index, new_key, 1 if kind == "clear" else 0))
+        actions.append("cam %s %d 0x%016x 1 %d" % (first, index, new_key, 1 if kind == "clear" else 0))
         feed_key = new_key
     elif kind == "recommit":
-        actions.append("cam %d %d 0x%016x 1 0" % (act_beat, index, key))
+        actions.append("cam %s %d 0x%016x 1 0" % (first, index, key))
         feed_key = key
     elif kind == "twice":
-        actions.append("cam %d %d 0x%016x 1 0" % (act_beat, index, key))
-        actions.append("cam %d %d 0x%016x 1 0" % (act_beat + 30, index, key))
+        actions.append("cam %s %d 0x%016x 1 0" % (first, index, key))
+        actions.append("cam %s %d 0x%016x 1 0" % (second, index, key))
         feed_key = key
     elif kind == "act":
         buy = rng.randrange(-5000, 5000)
-        actions.append("act %d %d %d %d" % (act_beat, index, buy, buy - rng.randrange(1, 3000)))
-        actions.append("cam %d %d 0x%016x 1 0" % (act_beat + 30, index, key))
+        actions.append("act %s %d %d %d" % (first, index, buy, buy - rng.randrange(1, 3000)))
+        actions.append("cam %s %d 0x%016x 1 0" % (second, index, key))
         feed_key = key
     prof.feed.insts[index] = feed_key
     prof.frame(prof.datagram([msg]), gap=8, actions=actions, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
@@ -725,7 +730,7 @@ def gen_remnant_cut(rng):
             second = prof.message(t, length=40)
             body = prof.datagram([first, second])
             udp_len = 8 + len(body) - (len(second) - cut)
-            prof.frame(body, udp_len=udp_len, gap=2)
+            prof.frame(body, udp_len=udp_len)
     return feed, stim
 
 
@@ -751,7 +756,7 @@ def gen_lane_alignment(rng):
         prof.framing = fr
         filler = build_message(rng, feed, fr, feed.types[0], lead, 0x0BADCAFE)
         for _ in range(4):
-            prof.frame(prof.datagram([filler, msg, msg], header=bytes(fr.hdr_len)), gap=2)
+            prof.frame(prof.datagram([filler, msg, msg], header=bytes(fr.hdr_len)))
     return feed, stim
 
 
@@ -780,7 +785,7 @@ def gen_same_instrument(rng):
                 t = rng.choice(sorted(feed.types))
                 lay = feed.types[t]
                 msgs.append(prof.message(t, length=lay.trigger_end + 1 + spacing))
-            prof.frame(prof.datagram(msgs), gap=spacing % 3)
+            prof.frame(prof.datagram(msgs))
     return feed, stim
 
 
@@ -813,7 +818,7 @@ def gen_truncated(rng):
         body = prof.datagram(msgs)
         end = payload_offset() + len(body)
         cut = end - rng.randrange(1, min(len(msgs[-1]) - 15, 40) + 1)
-        prof.frame(body, truncate=cut, gap=rng.choice([0, 3]), vlan=None, options=0)
+        prof.frame(body, truncate=cut, vlan=None, options=0)
     return feed, stim
 
 
@@ -826,7 +831,7 @@ def gen_retract(rng):
         msgs = [prof.mixed_message() if rng.randrange(3) == 0 else prof.message(length=None)
                 for _ in range(n_short)]
         tail = prof.message(length=rng.choice([40, 120, 200, 300]))
-        prof.frame(prof.datagram(msgs + [tail]), fcs=rng.choice([1, 1, 0]), gap=rng.choice([0, 5]))
+        prof.frame(prof.datagram(msgs + [tail]), fcs=rng.choice([1, 1, 0]))
     return feed, stim
 
 
@@ -855,11 +860,12 @@ def gen_accept_boundary(rng):
 
 def gen_log(rng):
     feed = base_feed(rng, n_types=3)
+    feed.options["idle_max"] = 0
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     for _ in range(150):
         msgs = [prof.message(length=16 if rng.randrange(2) else None) for _ in range(rng.randrange(4, 9))]
-        prof.frame(prof.datagram(msgs), gap=0, fcs=1 if rng.randrange(20) == 0 else 0)
+        prof.frame(prof.datagram(msgs), fcs=1 if rng.randrange(20) == 0 else 0)
     return feed, stim
 
 

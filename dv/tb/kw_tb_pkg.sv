@@ -86,39 +86,6 @@ package kw_tb_pkg;
       "LOG_DROPS"
   };
 
-  // Seeded random source, xorshift64*
-  class kw_rng;
-    bit [63:0] s;
-
-    function new(bit [63:0] seed);
-      s = seed ^ 64'h9E37_79B9_7F4A_7C15;
-      if (s == 0) s = 1;
-      void'(next());
-    endfunction
-
-    function bit [63:0] next();
-      s ^= s >> 12;
-      s ^= s << 25;
-      s ^= s >> 27;
-      return s * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned below(int unsigned n);
-      bit [63:0] r;
-      if (n == 0) return 0;
-      r = next();
-      return int'(r[62:0] % 63'(n));
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(below(int'(hi - lo + 1)));
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-
   // zlib crc32, table driven
   class kw_crc32;
     static bit [31:0] table_words[256];
@@ -340,6 +307,8 @@ package kw_tb_pkg;
   class kw_action;
     string kind;
     int unsigned beat;
+    int unsigned beat_first;
+    int unsigned beat_last;
     int unsigned index;
     bit [63:0] key;
     bit valid;
@@ -352,6 +321,7 @@ package kw_tb_pkg;
   class kw_frame_data;
     byte unsigned bytes[];
     int unsigned gap;
+    int unsigned least_gap;
     bit fcs;
     bit [63:0] timestamp;
     kw_action actions[$];
@@ -490,6 +460,7 @@ package kw_tb_pkg;
         int count;
         n = $sscanf(line, "%s %d %d %h %s", word, a[0], a[1], big, hex);
         fr.gap = a[0];
+        fr.least_gap = a[0];
         fr.fcs = a[1][0];
         fr.timestamp = big;
         fr.line = line_no;
@@ -516,9 +487,14 @@ package kw_tb_pkg;
         items.push_back(it);
       end else if (word == "cam") begin
         kw_action act = new();
-        n = $sscanf(line, "%s %d %d %h %d %d", word, a[0], a[1], big, a[2], a[3]);
+        n = $sscanf(line, "%s %d %d %d %h %d %d", word, a[0], a[4], a[1], big, a[2], a[3]);
+        if (n != 7) begin
+          $fclose(fd);
+          return $sformatf("bad cam line %0d", line_no);
+        end
         act.kind = "cam";
-        act.beat = a[0];
+        act.beat_first = a[0];
+        act.beat_last = a[4];
         act.index = a[1];
         act.key = big;
         act.valid = a[2][0];
@@ -526,9 +502,14 @@ package kw_tb_pkg;
         pending.push_back(act);
       end else if (word == "act") begin
         kw_action act = new();
-        n = $sscanf(line, "%s %d %d %d %d", word, a[0], a[1], a[2], a[3]);
+        n = $sscanf(line, "%s %d %d %d %d %d", word, a[0], a[4], a[1], a[2], a[3]);
+        if (n != 6) begin
+          $fclose(fd);
+          return $sformatf("bad act line %0d", line_no);
+        end
         act.kind = "act";
-        act.beat = a[0];
+        act.beat_first = a[0];
+        act.beat_last = a[4];
         act.index = a[1];
         act.buy = a[2];
         act.sell = a[3];
@@ -542,25 +523,7 @@ package kw_tb_pkg;
     return "";
   endfunction
 
-  // Live table write as seen by the model
-  class kw_live_write;
-    bit is_cam;
-    int unsigned index;
-    bit [63:0] key;
-    bit valid;
-    bit clear;
-    int buy;
-    int sell;
-    longint w_edge;
-    longint b_edge;
-  endclass
-
-  // Context in use from a sequence number on
-  class kw_swap_point;
-    int unsigned seq;
-    int unsigned ctx;
-    kw_image image;
-  endclass
+`include "kw_tb_rand.svh"
 
   // Expected or observed record
   class kw_expect;
@@ -570,121 +533,6 @@ package kw_tb_pkg;
     longint accept_edge;
     longint first_edge;
     int unsigned frame_number;
-  endclass
-
-  // Random ensemble drawn by the testbench
-  class kw_ensemble;
-    static function int unsigned desc_pick(kw_feed feed, kw_rng rng, int mask);
-      int unsigned cands[$];
-      for (int d = 0; d < Descs; d++) begin
-        bit any = 0;
-        if (!mask[d]) continue;
-        for (int t = 0; t < Types; t++) if (feed.layouts[t].used && feed.layouts[t].desc_en[d]) any = 1;
-        if (any) cands.push_back(d);
-      end
-      if (cands.size() == 0 || (mask == 'hFFFF && rng.chance(5))) return rng.below(Descs);
-      return cands[rng.below(cands.size())];
-    endfunction
-
-    // Fill img with a model that passes the ARM checks
-    static function void build(kw_image img, kw_feed feed, kw_rng rng);
-      int mask = feed.option("feat_desc_mask", 'hFFFF);
-      int pairs = feed.option("feat_pairs", 0);
-      int state_pct = feed.option("state_features", 25);
-      bit saturate = feed.option("saturate", 0) != 0;
-      bit missing = feed.option("missing", 0) != 0;
-      int unsigned order[$];
-      int unsigned run_len[Features];
-      int unsigned cursor;
-      int unsigned budget;
-
-      for (int w = 0; w < ImageWords; w++) img.set(w, 0);
-
-      // Types from the feed, update rules drawn
-      for (int t = 0; t < Types; t++) begin
-        kw_layout lay = feed.layouts[t];
-        if (!lay.used) continue;
-        img.set(ImageTypeStride * t, {1'b1, 15'd0, 4'(lay.trigger), 4'(lay.key), 8'(lay.code)});
-        for (int d = 0; d < Descs; d++)
-          if (lay.desc_en[d])
-            img.set(ImageTypeStride * t + ImageTypeDescBase + d,
-                    {1'b1, lay.desc_signed[d], lay.desc_be[d], 2'd0, 3'(lay.desc_len[d] - 1), 16'd0,
-                     8'(lay.desc_off[d])});
-        for (int w = 0; w < StateWords; w++)
-          img.set(ImageTypeStride * t + ImageTypeUpdateBase + w,
-                  {13'd0, 3'(rng.below(8)), 12'd0, 4'(rng.below(Descs))});
-      end
-
-      // Features
-      for (int f = 0; f < Features; f++) begin
-        bit en = rng.chance(missing ? 60 : 92);
-        bit use_state = rng.chance(state_pct);
-        int unsigned d = desc_pick(feed, rng, mask);
-        int unsigned shift = rng.chance(70) ? rng.below(3) : rng.below(16);
-        int offset = rng.chance(80) ? rng.range(-600, 600) : int'(rng.next());
-        if (pairs != 0) begin
-          int unsigned k = 0;
-          en = 0;
-          for (int b = 0; b < Descs; b++) begin
-            if (!pairs[b]) continue;
-            if (f / 2 == k) begin
-              en = 1;
-              d = b;
-            end
-            k++;
-          end
-          use_state = state_pct >= 100;
-        end
-        if (saturate) begin
-          shift = rng.chance(50) ? 0 : rng.below(4);
-          offset = rng.chance(50) ? rng.range(-2000000, 2000000) : int'(rng.next());
-        end
-        img.set(ImageFeatureBase + 2 * f, {en, use_state, 3'd0, 3'(rng.below(StateWords)), 4'd0, 4'(d), 12'd0,
-                                           4'(shift)});
-        img.set(ImageFeatureBase + 2 * f + 1, 32'(offset));
-      end
-      img.set(ImageBiasAddr, saturate && rng.chance(50) ? (rng.chance(50) ? 32'h001F_0000 : 32'h0020_0100) :
-              32'(rng.range(-20000, 20000)));
-
-      // Pool runs at random places
-      for (int f = 0; f < Features; f++) order.push_back(f);
-      order.shuffle();
-      budget = Cfg.comparators;
-      foreach (order[i]) run_len[order[i]] = rng.chance(10) ? 0 : rng.range(1, Cfg.thresholds);
-      cursor = 0;
-      foreach (order[i]) begin
-        int unsigned f = order[i];
-        int vals[$];
-        int unsigned len = run_len[f];
-        int unsigned left = 0;
-        for (int j = i + 1; j < Features; j++) left += run_len[order[j]];
-        if (cursor + len + left > budget) len = (budget > cursor + left) ? budget - cursor - left : 0;
-        if (budget > cursor + len + left && rng.chance(40))
-          cursor += rng.below((budget - cursor - len - left) / 4 + 1);
-        // Sort offset values, which are never negative
-        for (int k = 0; k < len; k++)
-          vals.push_back(rng.chance(8) && k > 0 ? vals[k-1] :
-                         32768 + (saturate ? rng.range(-32768, 32767) : rng.range(-5000, 5000)));
-        vals.sort();
-        if (rng.chance(10) && len > 0) vals[len-1] = 65535;
-        if (rng.chance(10) && len > 0) vals[0] = 0;
-        for (int k = 0; k < len; k++)
-          img.set(ImagePoolBase + cursor + k, {1'b1, 2'd0, 5'(f), 3'd0, 5'(k), 16'(vals[k] - 32768)});
-        cursor += len;
-      end
-
-      // Nodes and leaves
-      for (int t = 0; t < Cfg.trees; t++) begin
-        for (int n = 0; n < TreeNodes; n++) begin
-          int unsigned f = rng.below(Features);
-          int unsigned r = rng.chance(85) ? rng.below(run_len[f] + 1) : rng.below(32);
-          img.set(ImageNodeBase + ImageNodeStride * t + n, {15'd0, rng.chance(50), 3'd0, 5'(r), 3'd0, 5'(f)});
-        end
-        for (int l = 0; l < Leaves; l++)
-          img.set(ImageLeafBase + ImageLeafStride * t + l,
-                  32'(saturate ? rng.range(-32768, 32767) : rng.range(-3000, 3000)));
-      end
-    endfunction
   endclass
 
   // Transaction-level reference model

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/kw_tb_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/kw_dpi.c

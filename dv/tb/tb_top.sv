@@ -81,6 +81,9 @@ module tb_top;
 
   // Testbench objects
   kw_rng           rng;
+  kw_rng           model_rng;
+  kw_rng           traffic_rng;
+  kw_traffic_shape shape;
   kw_feed          feed;
   kw_item          items[$];
   kw_stream_driver stream;
@@ -202,6 +205,7 @@ module tb_top;
     s_axil_araddr  <= axil.araddr;
     s_axil_bready  <= axil.bready;
     s_axil_rready  <= axil.rready;
+    // Draw tready per cycle from kw_rng, because randomize() per cycle would be far too slow
     m_log_tready   <= log_hold ? 1'b0 : (rng.below(100) < log_ready_pct);
   end
 
@@ -326,14 +330,9 @@ module tb_top;
   endtask
 
   task automatic program_tables();
-    int buy;
-    int sell;
+    kw_act_table thresholds = new(model_rng);
     foreach (feed.inst_key[i]) cam_commit(i, feed.inst_key[i], 1'b1, 1'b1);
-    for (int i = 0; i < Instruments; i++) begin
-      buy = rng.range(-2000, 40000);
-      sell = rng.chance(10) ? buy + rng.range(0, 1000) : rng.range(-40000, 2000);
-      act_write(i, buy, sell);
-    end
+    for (int i = 0; i < Instruments; i++) act_write(i, thresholds.buy[i], thresholds.sell[i]);
   endtask
 
   // Context image load and swap
@@ -424,12 +423,26 @@ module tb_top;
 
   function automatic kw_image new_ensemble(string name);
     kw_image img = new(name);
-    kw_ensemble::build(img, feed, rng);
+    kw_ensemble ensemble = new(feed, model_rng);
+    ensemble.draw(img);
     return img;
+  endfunction
+
+  // Draw the idle gap before a frame and the beats of its live writes
+  function automatic void shape_frame(kw_frame_data data);
+    int unsigned after = 0;
+    data.gap = shape.gap(data.least_gap);
+    foreach (data.actions[i]) begin
+      kw_live_write timing = new();
+      timing.time_in(data.actions[i].beat_first, data.actions[i].beat_last, after, traffic_rng);
+      data.actions[i].beat = timing.beat;
+      after = timing.beat + 1;
+    end
   endfunction
 
   function automatic kw_frame make_frame(kw_frame_data data);
     kw_frame fr = new(data);
+    shape_frame(data);
     return fr;
   endfunction
 
@@ -442,8 +455,9 @@ module tb_top;
           wait_cycles(4);
           program_globals(items[i].framing);
         end else begin
-          kw_frame fr = new(items[i].frame);
+          kw_frame fr;
           while (stream.queue.size() > 64) @(posedge clk);
+          fr = make_frame(items[i].frame);
           stream.queue.push_back(fr);
         end
       end
@@ -470,7 +484,9 @@ module tb_top;
   task automatic run_swaps(kw_image first, kw_image second);
     kw_image img_b = second;
     for (int n = 0; n < swaps_wanted; n++) begin
-      wait_cycles(rng.range(0, 100));
+      kw_swap_point plan = new();
+      plan.time_in(traffic_rng);
+      wait_cycles(plan.delay);
       if (fresh_every != 0 && n > 0 && n % fresh_every == 0) begin
         kw_image fresh = new_ensemble($sformatf("fresh%0d", n));
         swap_to(fresh);
@@ -1069,6 +1085,8 @@ module tb_top;
     $display("[tb] test %s seed %0d", test_name, seed);
 
     rng = new(64'(seed));
+    model_rng = new(64'(seed) ^ 64'h6D6F_6465_6C00_0000);
+    traffic_rng = new(64'(seed) ^ 64'h7472_6166_6669_6300);
     feed = new();
     stream = new(rng);
     axil = new();
@@ -1084,6 +1102,7 @@ module tb_top;
       if (err != "") fail(err);
       $display("[tb] read %0d frame lines", items.size());
     end
+    shape = new(feed.option("idle_max", 40), traffic_rng);
     begin
       int unsigned trace;
       if ($value$plusargs("TRACE=%d", trace)) model.trace = trace;

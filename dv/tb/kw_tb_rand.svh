@@ -1,0 +1,509 @@
+// Kawau-GBDT constrained-random stimulus
+
+  // Seeded random source, xorshift64*
+  class kw_rng;
+    bit [63:0] s;
+
+    function new(bit [63:0] seed);
+      s = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (s == 0) s = 1;
+      void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      s ^= s >> 12;
+      s ^= s << 25;
+      s ^= s >> 27;
+      return s * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      bit [63:0] r;
+      if (n == 0) return 0;
+      r = next();
+      return int'(r[62:0] % 63'(n));
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(below(int'(hi - lo + 1)));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    // Seed for the random state of one object
+    function int seed();
+      bit [63:0] r = next();
+      return int'(r[31:0]);
+    endfunction
+  endclass
+
+  // Stop on a failed randomize(), which also means no solver was found
+  function automatic void rand_check(int ok, string what);
+    if (ok == 0) $fatal(1, "randomize() of %s failed: constraints unsatisfiable or no SMT solver (z3) on PATH", what);
+  endfunction
+
+  // Live table write: when the frame issues it, and what the model sees
+  class kw_live_write;
+    bit is_cam;
+    int unsigned index;
+    bit [63:0] key;
+    bit valid;
+    bit clear;
+    int buy;
+    int sell;
+    longint w_edge;
+    longint b_edge;
+
+    // Issue window from the frames file, and the beat of the write before
+    int unsigned beat_first;
+    int unsigned beat_last;
+    int unsigned beat_after;
+    rand int unsigned beat;
+
+    constraint c_window {
+      beat inside {[beat_first : beat_last]};
+      beat >= beat_after;
+    }
+
+    function void time_in(int unsigned first, int unsigned last, int unsigned after, kw_rng rng);
+      beat_first = first;
+      beat_last = last;
+      beat_after = after;
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_live_write");
+    endfunction
+  endclass
+
+  // Context in use from a sequence number on, and the idle time before its ARM
+  class kw_swap_point;
+    int unsigned seq;
+    int unsigned ctx;
+    kw_image image;
+
+    int unsigned longest_delay = 100;
+    rand int unsigned delay;
+    rand bit prompt;
+
+    constraint c_delay {
+      delay <= longest_delay;
+      prompt -> delay <= 3;
+    }
+
+    function void time_in(kw_rng rng);
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_swap_point");
+    endfunction
+  endclass
+
+  // Idle gaps and back-to-back bursts of frames, drawn afresh every epoch
+  class kw_traffic_shape;
+    kw_rng rng;
+    int unsigned idle_limit;
+    int unsigned frames_left;
+    int unsigned burst_left;
+
+    rand int unsigned epoch;
+    rand int unsigned burst_longest;
+    rand int unsigned short_longest;
+    rand int unsigned long_longest;
+    rand int unsigned long_pct;
+
+    constraint c_epoch {epoch inside {[16 : 96]};}
+
+    constraint c_burst {burst_longest inside {[1 : 12]};}
+
+    constraint c_idle {
+      if (idle_limit == 0) {
+        short_longest == 0;
+        long_longest == 0;
+        long_pct == 0;
+      } else {
+        short_longest inside {[1 : 4]};
+        short_longest <= idle_limit;
+        long_longest inside {[short_longest : idle_limit]};
+        long_pct <= 40;
+      }
+    }
+
+    function new(int unsigned idle_limit, kw_rng rng);
+      this.idle_limit = idle_limit;
+      this.rng = rng;
+    endfunction
+
+    // Idle cycles before the next frame, at least the frame's own minimum
+    function int unsigned gap(int unsigned least);
+      int unsigned idle = 0;
+      if (frames_left == 0) begin
+        this.srandom(rng.seed());
+        rand_check(this.randomize(), "kw_traffic_shape");
+        frames_left = epoch;
+        burst_left = 0;
+      end
+      frames_left--;
+
+      // Per-frame choices stay on kw_rng, because randomize() per frame would slow the long runs
+      if (burst_left > 0) burst_left--;
+      else begin
+        burst_left = rng.range(1, int'(burst_longest)) - 1;
+        if (idle_limit > 0)
+          idle = (long_longest > short_longest && rng.chance(long_pct)) ?
+              rng.range(int'(short_longest) + 1, int'(long_longest)) : rng.range(1, int'(short_longest));
+      end
+      return idle > least ? idle : least;
+    endfunction
+  endclass
+
+  // One feature's configuration
+  class kw_feature_draw;
+    kw_rng rng;
+    bit [15:0] usable;
+    bit any_allowed;
+    int unsigned en_pct;
+    int unsigned state_pct;
+    bit saturate;
+    bit paired;
+    bit pair_en;
+    bit [3:0] pair_desc;
+
+    // Modes, drawn before the solver runs
+    bit want_en;
+    bit want_state;
+    bit any_desc;
+    bit wide_shift;
+    bit wide_offset;
+
+    rand bit en;
+    rand bit use_state;
+    rand bit [2:0] word;
+    rand bit [3:0] desc;
+    rand bit [15:0] desc_bit;
+    rand bit [3:0] shift;
+    rand int offset;
+
+    constraint c_enable {
+      if (paired) {
+        en == pair_en;
+        use_state == (state_pct >= 100);
+      } else {
+        en == want_en;
+        use_state == want_state;
+      }
+    }
+
+    constraint c_desc {
+      desc_bit == 16'(1) << desc;
+      (paired && pair_en) -> desc == pair_desc;
+      (!(paired && pair_en) && !any_desc) -> (desc_bit & usable) != 0;
+    }
+
+    constraint c_shift {
+      (saturate && !wide_shift) -> shift == 0;
+      (saturate && wide_shift) -> shift <= 3;
+      (!saturate && !wide_shift) -> shift <= 2;
+    }
+
+    // Write signed ranges under if, because an implication with a negative range is never met in
+    // Verilator 5.052
+    constraint c_offset {
+      if (!saturate && !wide_offset) offset inside {[-600 : 600]};
+      if (saturate && !wide_offset) offset inside {[-2000000 : 2000000]};
+    }
+
+    // Draw branch percentages from kw_rng, because dist constraints come out unsatisfiable in
+    // Verilator 5.052
+    function void draw();
+      want_en = rng.chance(en_pct);
+      want_state = rng.chance(state_pct);
+      any_desc = usable == 0 || (any_allowed && rng.chance(5));
+      wide_shift = rng.chance(saturate ? 50 : 30);
+      wide_offset = rng.chance(saturate ? 50 : 20);
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_feature_draw");
+    endfunction
+  endclass
+
+  // One feature's run in the comparator pool
+  class kw_pool_run;
+    kw_rng rng;
+    int unsigned room;
+    int unsigned longest;
+    bit saturate;
+    bit empty;
+    bit spaced;
+    int thresholds[$];
+
+    rand int unsigned len;
+    rand int unsigned skip;
+
+    constraint c_len {
+      len <= longest;
+      len <= room;
+      empty -> len == 0;
+      (!empty && room > 0) -> len >= 1;
+    }
+
+    constraint c_skip {
+      !spaced -> skip == 0;
+      spaced -> skip <= (room - len) / 8;
+    }
+
+    function void draw();
+      empty = rng.chance(10);
+      spaced = rng.chance(40);
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_pool_run");
+    endfunction
+
+    // Sort offset values, which are never negative. Per-threshold choices stay on kw_rng for speed.
+    function void post_randomize();
+      int vals[$];
+      for (int k = 0; k < len; k++)
+        vals.push_back(rng.chance(8) && k > 0 ? vals[k-1] :
+                       32768 + (saturate ? rng.range(-32768, 32767) : rng.range(-5000, 5000)));
+      vals.sort();
+      if (rng.chance(10) && len > 0) vals[len-1] = 65535;
+      if (rng.chance(10) && len > 0) vals[0] = 0;
+      thresholds.delete();
+      foreach (vals[k]) thresholds.push_back(vals[k] - 32768);
+    endfunction
+  endclass
+
+  // One tree: its own leaf range, default-direction mix and share of ranks inside the run
+  class kw_tree_draw;
+    kw_rng rng;
+    int unsigned run_len[Features];
+    bit saturate;
+    bit [4:0] node_feature[TreeNodes];
+    bit [4:0] node_rank[TreeNodes];
+    bit node_right[TreeNodes];
+    int leaf[Leaves];
+
+    rand int unsigned right_pct;
+    rand int unsigned in_run_pct;
+    rand int unsigned leaf_limit;
+
+    constraint c_right {right_pct inside {[25 : 75]};}
+
+    constraint c_rank {in_run_pct inside {[75 : 95]};}
+
+    constraint c_leaf {
+      if (saturate) leaf_limit == 32767;
+      else leaf_limit inside {[1000 : 3000]};
+    }
+
+    function void draw();
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_tree_draw");
+    endfunction
+
+    // Per-node and per-leaf choices stay on kw_rng: a randomize() per node would take seconds per model
+    function void post_randomize();
+      for (int n = 0; n < TreeNodes; n++) begin
+        int unsigned f = rng.below(Features);
+        node_feature[n] = 5'(f);
+        node_rank[n] = 5'(rng.chance(in_run_pct) ? rng.below(run_len[f] + 1) : rng.below(32));
+        node_right[n] = rng.chance(right_pct);
+      end
+      for (int l = 0; l < Leaves; l++) leaf[l] = rng.range(-int'(leaf_limit) - int'(saturate), int'(leaf_limit));
+    endfunction
+  endclass
+
+  // Update rules of one type
+  class kw_type_rules;
+    rand bit [2:0] op[StateWords];
+    rand bit [3:0] desc[StateWords];
+  endclass
+
+  // Per-instrument action thresholds
+  class kw_act_table;
+    kw_rng rng;
+    int buy[Instruments];
+    int sell[Instruments];
+
+    rand int buy_low;
+    rand int buy_high;
+    rand int sell_low;
+    rand int sell_high;
+    rand int unsigned crossed_pct;
+
+    constraint c_buy {
+      buy_low inside {[-4000 : -1000]};
+      buy_high inside {[30000 : 45000]};
+    }
+
+    constraint c_sell {
+      sell_low inside {[-45000 : -30000]};
+      sell_high inside {[1000 : 4000]};
+    }
+
+    constraint c_crossed {crossed_pct inside {[5 : 15]};}
+
+    function new(kw_rng rng);
+      this.rng = rng;
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_act_table");
+    endfunction
+
+    // Per-instrument choices stay on kw_rng for speed; a crossed pair has sell at or above buy
+    function void post_randomize();
+      foreach (buy[i]) begin
+        buy[i] = rng.range(buy_low, buy_high);
+        sell[i] = rng.chance(crossed_pct) ? buy[i] + rng.range(0, 1000) : rng.range(sell_low, sell_high);
+      end
+    endfunction
+  endclass
+
+  // Random model that passes the ARM checks
+  class kw_ensemble;
+    kw_feed feed;
+    kw_rng rng;
+    bit saturate;
+    bit missing;
+    bit pinned_bias;
+    int unsigned run_len[Features];
+
+    rand int bias;
+
+    constraint c_bias {
+      if (saturate && pinned_bias) bias inside {32'sh001F_0000, -32'sd2096896};
+      else bias inside {[-20000 : 20000]};
+    }
+
+    function new(kw_feed feed, kw_rng rng);
+      this.feed = feed;
+      this.rng = rng;
+      saturate = feed.option("saturate", 0) != 0;
+      missing = feed.option("missing", 0) != 0;
+    endfunction
+
+    // Draw every part and write it into img
+    function void draw(kw_image img);
+      for (int w = 0; w < ImageWords; w++) img.set(w, 0);
+      pinned_bias = rng.chance(50);
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_ensemble");
+      draw_types(img);
+      draw_features(img);
+      img.set(ImageBiasAddr, 32'(bias));
+      draw_pool(img);
+      draw_trees(img);
+      check_pool(img);
+    endfunction
+
+    // Types from the feed, update rules drawn
+    function void draw_types(kw_image img);
+      for (int t = 0; t < Types; t++) begin
+        kw_layout lay = feed.layouts[t];
+        kw_type_rules rules;
+        if (!lay.used) continue;
+        img.set(ImageTypeStride * t, {1'b1, 15'd0, 4'(lay.trigger), 4'(lay.key), 8'(lay.code)});
+        for (int d = 0; d < Descs; d++)
+          if (lay.desc_en[d])
+            img.set(ImageTypeStride * t + ImageTypeDescBase + d,
+                    {1'b1, lay.desc_signed[d], lay.desc_be[d], 2'd0, 3'(lay.desc_len[d] - 1), 16'd0,
+                     8'(lay.desc_off[d])});
+        rules = new();
+        rules.srandom(rng.seed());
+        rand_check(rules.randomize(), "kw_type_rules");
+        for (int w = 0; w < StateWords; w++)
+          img.set(ImageTypeStride * t + ImageTypeUpdateBase + w, {13'd0, rules.op[w], 12'd0, rules.desc[w]});
+      end
+    endfunction
+
+    // Features on descriptors that some type enables, or on fixed pairs
+    function void draw_features(kw_image img);
+      bit [15:0] mask = 16'(feed.option("feat_desc_mask", 'hFFFF));
+      bit [15:0] pairs = 16'(feed.option("feat_pairs", 0));
+      bit [15:0] usable = 0;
+      int unsigned pair_of[Features];
+      bit pair_en[Features];
+      int unsigned k = 0;
+      for (int d = 0; d < Descs; d++)
+        for (int t = 0; t < Types; t++) if (mask[d] && feed.layouts[t].used && feed.layouts[t].desc_en[d]) usable[d] = 1;
+      for (int b = 0; b < Descs; b++) begin
+        if (!pairs[b]) continue;
+        for (int f = 2 * k; f < 2 * k + 2 && f < Features; f++) begin
+          pair_of[f] = b;
+          pair_en[f] = 1;
+        end
+        k++;
+      end
+      for (int f = 0; f < Features; f++) begin
+        kw_feature_draw fd = new();
+        fd.rng = rng;
+        fd.usable = usable;
+        fd.any_allowed = mask == 16'hFFFF;
+        fd.en_pct = missing ? 60 : 92;
+        fd.state_pct = feed.option("state_features", 25);
+        fd.saturate = saturate;
+        fd.paired = pairs != 0;
+        fd.pair_en = pair_en[f];
+        fd.pair_desc = 4'(pair_of[f]);
+        fd.draw();
+        img.set(ImageFeatureBase + 2 * f, {fd.en, fd.use_state, 3'd0, fd.word, 4'd0, fd.desc, 12'd0, fd.shift});
+        img.set(ImageFeatureBase + 2 * f + 1, 32'(fd.offset));
+      end
+    endfunction
+
+    // Runs placed in a shuffled feature order, each after an optional unused stretch
+    function void draw_pool(kw_image img);
+      int unsigned order[Features];
+      int unsigned cursor = 0;
+      foreach (order[i]) order[i] = i;
+      for (int i = Features - 1; i > 0; i--) begin
+        int unsigned j = rng.below(i + 1);
+        int unsigned held = order[i];
+        order[i] = order[j];
+        order[j] = held;
+      end
+      foreach (order[i]) begin
+        int unsigned f = order[i];
+        kw_pool_run run = new();
+        run.rng = rng;
+        run.room = Cfg.comparators - cursor;
+        run.longest = Cfg.thresholds;
+        run.saturate = saturate;
+        run.draw();
+        cursor += run.skip;
+        foreach (run.thresholds[r])
+          img.set(ImagePoolBase + cursor + r, {1'b1, 2'd0, 5'(f), 3'd0, 5'(r), 16'(run.thresholds[r])});
+        cursor += run.len;
+        run_len[f] = run.len;
+      end
+    endfunction
+
+    function void draw_trees(kw_image img);
+      for (int t = 0; t < Cfg.trees; t++) begin
+        kw_tree_draw tree = new();
+        tree.rng = rng;
+        tree.run_len = run_len;
+        tree.saturate = saturate;
+        tree.draw();
+        for (int n = 0; n < TreeNodes; n++)
+          img.set(ImageNodeBase + ImageNodeStride * t + n,
+                  {15'd0, tree.node_right[n], 3'd0, tree.node_rank[n], 3'd0, tree.node_feature[n]});
+        for (int l = 0; l < Leaves; l++) img.set(ImageLeafBase + ImageLeafStride * t + l, 32'(tree.leaf[l]));
+      end
+    endfunction
+
+    // Check the pool rule of the ARM checks on what was drawn
+    function void check_pool(kw_image img);
+      int last_index[Features];
+      int last_value[Features];
+      int unsigned count[Features];
+      foreach (last_index[f]) last_index[f] = -1;
+      for (int c = 0; c < PoolSize; c++) begin
+        bit [31:0] v = img.word[ImagePoolBase+c];
+        int unsigned f = v[28:24];
+        if (!v[31]) continue;
+        if (count[f] != v[20:16] || v[20:16] == 31 || (count[f] > 0 && (last_index[f] != c - 1 ||
+            int'(signed'(v[15:0])) < last_value[f])))
+          $fatal(1, "kw_ensemble: pool entry %0d of feature %0d breaks the pool rule", c, f);
+        last_index[f] = c;
+        last_value[f] = int'(signed'(v[15:0]));
+        count[f]++;
+      end
+    endfunction
+  endclass

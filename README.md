@@ -38,8 +38,9 @@ Software includes [sw/kw_regs.h](sw/kw_regs.h).
 
 ## Using it
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy and GNU make.
-`.ci/run` installs scapy and runs the same checks as CI.
+You need Verilator 5.052, z3 (the solver behind the testbench's `randomize()`), slang, Yosys with
+`read_slang`, Python 3 with scapy and GNU make. `.ci/run` installs scapy and z3 and runs the same
+checks as CI.
 
 | Command | What it does |
 |---|---|

@@ -204,15 +204,15 @@
       (!saturate && !wide_shift) -> shift <= 2;
     }
 
-    // Write signed ranges under if, because an implication with a negative range is never met in
-    // Verilator 5.052
+    // Write signed ranges under if, because the simulator's solver never meets an implication
+    // with a negative range
     constraint c_offset {
       if (!saturate && !wide_offset) offset inside {[-600 : 600]};
       if (saturate && !wide_offset) offset inside {[-2000000 : 2000000]};
     }
 
-    // Draw branch percentages from kw_rng, because dist constraints come out unsatisfiable in
-    // Verilator 5.052
+    // Draw branch percentages from kw_rng, because the simulator's solver finds dist constraints
+    // unsatisfiable
     function void draw();
       want_en = rng.chance(en_pct);
       want_state = rng.chance(state_pct);
@@ -466,6 +466,7 @@
         run.longest = Cfg.thresholds;
         run.saturate = saturate;
         run.draw();
+        if (run.thresholds.size() != run.len) $fatal(1, "kw_pool_run: post_randomize() did not run");
         cursor += run.skip;
         foreach (run.thresholds[r])
           img.set(ImagePoolBase + cursor + r, {1'b1, 2'd0, 5'(f), 3'd0, 5'(r), 16'(run.thresholds[r])});

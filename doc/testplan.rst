@@ -60,18 +60,19 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
 
 Each random class has ``rand`` fields and ``constraint`` blocks, and ``randomize()`` solves them
 with z3, which must be on ``PATH``. A failed ``randomize()`` ends the test. Every object is seeded
-from the test seed before it is drawn, so a seed always gives the same run. Percentages that
-choose between branches of a constraint are drawn before the solver runs, because the solver's
-bit pinning favours the branch that leaves a wide field free. Per-node, per-leaf, per-threshold,
-per-instrument, per-frame and per-cycle values are drawn from ``kw_rng`` within the limits that
-``randomize()`` chose, in ``post_randomize()`` or where they are used, because ``randomize()``
-manages only about 100 calls a second.
+from the test seed before it is drawn, so a seed always gives the same run. Verilator 5.052 finds
+``dist`` constraints unsatisfiable and never meets a signed range under ``->``, so the percentages
+that choose between branches are drawn from ``kw_rng`` before the solver runs, and signed ranges
+are written under ``if``. Because ``randomize()`` manages only about 100 calls a second, values
+that come one per node, leaf, threshold, instrument, frame or cycle are drawn from ``kw_rng``,
+within the limits that ``randomize()`` chose.
 
 The generator fixes what the frames hold: layouts, message lengths and start alignments. For each
-frame it writes the least idle gap the test needs. ``kw_traffic_shape`` draws a gap of at most the
-feed option ``idle_max`` (40 unless set, 0 in ``rate``, ``latency_sweep``, ``log`` and
-``swap_under_load``), and the larger of the two is used. For each live write it writes a window of beats, and ``kw_live_write`` draws
-the beat, keeping the writes of one frame in order.
+frame it writes the least idle gap that the test needs. ``kw_traffic_shape`` draws a gap of at most
+the feed option ``idle_max`` (40 unless set, 20 in ``latency_soak``, 0 in ``rate``,
+``latency_sweep``, ``log`` and ``swap_under_load``), and the larger of the two is used. For each
+live write the generator writes a window of beats, and ``kw_live_write`` draws the beat, keeping the
+writes of one frame in order.
 
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the

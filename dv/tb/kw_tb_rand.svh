@@ -123,7 +123,8 @@
         short_longest inside {[1 : 4]};
         short_longest <= idle_limit;
         long_longest inside {[short_longest : idle_limit]};
-        long_pct <= 40;
+        long_longest >= (idle_limit + 1) / 2;
+        long_pct inside {[5 : 40]};
       }
     }
 
@@ -275,6 +276,7 @@
     kw_rng rng;
     int unsigned run_len[Features];
     bit saturate;
+    bit filled;
     bit [4:0] node_feature[TreeNodes];
     bit [4:0] node_rank[TreeNodes];
     bit node_right[TreeNodes];
@@ -294,12 +296,15 @@
     }
 
     function void draw();
+      filled = 0;
       this.srandom(rng.seed());
       rand_check(this.randomize(), "kw_tree_draw");
+      if (!filled) $fatal(1, "kw_tree_draw: post_randomize() did not run");
     endfunction
 
     // Per-node and per-leaf choices stay on kw_rng: a randomize() per node would take seconds per model
     function void post_randomize();
+      filled = 1;
       for (int n = 0; n < TreeNodes; n++) begin
         int unsigned f = rng.below(Features);
         node_feature[n] = 5'(f);
@@ -319,6 +324,7 @@
   // Per-instrument action thresholds
   class kw_act_table;
     kw_rng rng;
+    bit filled;
     int buy[Instruments];
     int sell[Instruments];
 
@@ -342,12 +348,18 @@
 
     function new(kw_rng rng);
       this.rng = rng;
+    endfunction
+
+    function void draw();
+      filled = 0;
       this.srandom(rng.seed());
       rand_check(this.randomize(), "kw_act_table");
+      if (!filled) $fatal(1, "kw_act_table: post_randomize() did not run");
     endfunction
 
     // Per-instrument choices stay on kw_rng for speed; a crossed pair has sell at or above buy
     function void post_randomize();
+      filled = 1;
       foreach (buy[i]) begin
         buy[i] = rng.range(buy_low, buy_high);
         sell[i] = rng.chance(crossed_pct) ? buy[i] + rng.range(0, 1000) : rng.range(sell_low, sell_high);

@@ -331,6 +331,7 @@ module tb_top;
 
   task automatic program_tables();
     kw_act_table thresholds = new(model_rng);
+    thresholds.draw();
     foreach (feed.inst_key[i]) cam_commit(i, feed.inst_key[i], 1'b1, 1'b1);
     for (int i = 0; i < Instruments; i++) act_write(i, thresholds.buy[i], thresholds.sell[i]);
   endtask

@@ -110,7 +110,7 @@
     rand int unsigned long_longest;
     rand int unsigned long_pct;
 
-    constraint c_epoch {epoch inside {[16 : 96]};}
+    constraint c_epoch {epoch inside {[64 : 512]};}
 
     constraint c_burst {burst_longest inside {[1 : 12]};}
 
@@ -136,6 +136,7 @@
     // Idle cycles before the next frame, at least the frame's own minimum
     function int unsigned gap(int unsigned least);
       int unsigned idle = 0;
+      if (idle_limit == 0) return least;
       if (frames_left == 0) begin
         this.srandom(rng.seed());
         rand_check(this.randomize(), "kw_traffic_shape");
@@ -148,15 +149,14 @@
       if (burst_left > 0) burst_left--;
       else begin
         burst_left = rng.range(1, int'(burst_longest)) - 1;
-        if (idle_limit > 0)
-          idle = (long_longest > short_longest && rng.chance(long_pct)) ?
-              rng.range(int'(short_longest) + 1, int'(long_longest)) : rng.range(1, int'(short_longest));
+        idle = (long_longest > short_longest && rng.chance(long_pct)) ?
+            rng.range(int'(short_longest) + 1, int'(long_longest)) : rng.range(1, int'(short_longest));
       end
       return idle > least ? idle : least;
     endfunction
   endclass
 
-  // One feature's configuration
+  // One feature: its configuration and its run in the comparator pool
   class kw_feature_draw;
     kw_rng rng;
     bit [15:0] usable;
@@ -167,6 +167,9 @@
     bit paired;
     bit pair_en;
     bit [3:0] pair_desc;
+    int unsigned room;
+    int unsigned longest;
+    int thresholds[$];
 
     // Modes, drawn before the solver runs
     bit want_en;
@@ -174,6 +177,8 @@
     bit any_desc;
     bit wide_shift;
     bit wide_offset;
+    bit empty;
+    bit spaced;
 
     rand bit en;
     rand bit use_state;
@@ -182,6 +187,8 @@
     rand bit [15:0] desc_bit;
     rand bit [3:0] shift;
     rand int offset;
+    rand int unsigned len;
+    rand int unsigned skip;
 
     constraint c_enable {
       if (paired) {
@@ -212,32 +219,7 @@
       if (saturate && !wide_offset) offset inside {[-2000000 : 2000000]};
     }
 
-    // Draw branch percentages from kw_rng, because the simulator's solver finds dist constraints
-    // unsatisfiable
-    function void draw();
-      want_en = rng.chance(en_pct);
-      want_state = rng.chance(state_pct);
-      any_desc = usable == 0 || (any_allowed && rng.chance(5));
-      wide_shift = rng.chance(saturate ? 50 : 30);
-      wide_offset = rng.chance(saturate ? 50 : 20);
-      this.srandom(rng.seed());
-      rand_check(this.randomize(), "kw_feature_draw");
-    endfunction
-  endclass
-
-  // One feature's run in the comparator pool
-  class kw_pool_run;
-    kw_rng rng;
-    int unsigned room;
-    int unsigned longest;
-    bit saturate;
-    bit empty;
-    bit spaced;
-    int thresholds[$];
-
-    rand int unsigned len;
-    rand int unsigned skip;
-
+    // Run of at most 31 comparators inside the pool, after an optional unused stretch
     constraint c_len {
       len <= longest;
       len <= room;
@@ -250,11 +232,20 @@
       spaced -> skip <= (room - len) / 8;
     }
 
+    // Draw branch percentages from kw_rng, because the simulator's solver finds dist constraints
+    // unsatisfiable
     function void draw();
+      want_en = rng.chance(en_pct);
+      want_state = rng.chance(state_pct);
+      any_desc = usable == 0 || (any_allowed && rng.chance(5));
+      wide_shift = rng.chance(saturate ? 50 : 30);
+      wide_offset = rng.chance(saturate ? 50 : 20);
       empty = rng.chance(10);
       spaced = rng.chance(40);
+      thresholds.delete();
       this.srandom(rng.seed());
-      rand_check(this.randomize(), "kw_pool_run");
+      rand_check(this.randomize(), "kw_feature_draw");
+      if (thresholds.size() != len) $fatal(1, "kw_feature_draw: post_randomize() did not run");
     endfunction
 
     // Sort offset values, which are never negative. Per-threshold choices stay on kw_rng for speed.
@@ -266,52 +257,27 @@
       vals.sort();
       if (rng.chance(10) && len > 0) vals[len-1] = 65535;
       if (rng.chance(10) && len > 0) vals[0] = 0;
-      thresholds.delete();
       foreach (vals[k]) thresholds.push_back(vals[k] - 32768);
     endfunction
   endclass
 
-  // One tree: its own leaf range, default-direction mix and share of ranks inside the run
+  // Nodes and leaves of one tree. Per-node and per-leaf choices stay on kw_rng within the limits
+  // that kw_ensemble drew, because a randomize() per node would take seconds per model.
   class kw_tree_draw;
-    kw_rng rng;
-    int unsigned run_len[Features];
-    bit saturate;
-    bit filled;
     bit [4:0] node_feature[TreeNodes];
     bit [4:0] node_rank[TreeNodes];
     bit node_right[TreeNodes];
     int leaf[Leaves];
 
-    rand int unsigned right_pct;
-    rand int unsigned in_run_pct;
-    rand int unsigned leaf_limit;
-
-    constraint c_right {right_pct inside {[25 : 75]};}
-
-    constraint c_rank {in_run_pct inside {[75 : 95]};}
-
-    constraint c_leaf {
-      if (saturate) leaf_limit == 32767;
-      else leaf_limit inside {[1000 : 3000]};
-    }
-
-    function void draw();
-      filled = 0;
-      this.srandom(rng.seed());
-      rand_check(this.randomize(), "kw_tree_draw");
-      if (!filled) $fatal(1, "kw_tree_draw: post_randomize() did not run");
-    endfunction
-
-    // Per-node and per-leaf choices stay on kw_rng: a randomize() per node would take seconds per model
-    function void post_randomize();
-      filled = 1;
+    function void fill(kw_rng rng, int unsigned run_len[Features], int unsigned right_pct,
+                       int unsigned in_run_pct, int leaf_low, int leaf_high);
       for (int n = 0; n < TreeNodes; n++) begin
         int unsigned f = rng.below(Features);
         node_feature[n] = 5'(f);
         node_rank[n] = 5'(rng.chance(in_run_pct) ? rng.below(run_len[f] + 1) : rng.below(32));
         node_right[n] = rng.chance(right_pct);
       end
-      for (int l = 0; l < Leaves; l++) leaf[l] = rng.range(-int'(leaf_limit) - int'(saturate), int'(leaf_limit));
+      for (int l = 0; l < Leaves; l++) leaf[l] = rng.range(leaf_low, leaf_high);
     endfunction
   endclass
 
@@ -377,10 +343,21 @@
     int unsigned run_len[Features];
 
     rand int bias;
+    rand int unsigned right_pct;
+    rand int unsigned in_run_pct;
+    rand int unsigned leaf_limit;
 
     constraint c_bias {
       if (saturate && pinned_bias) bias inside {32'sh001F_0000, -32'sd2096896};
       else bias inside {[-20000 : 20000]};
+    }
+
+    // Share of right default directions, share of node ranks inside the feature's run, leaf range
+    constraint c_trees {
+      right_pct inside {[25 : 75]};
+      in_run_pct inside {[75 : 95]};
+      if (saturate) leaf_limit == 32767;
+      else leaf_limit inside {[1000 : 3000]};
     }
 
     function new(kw_feed feed, kw_rng rng);
@@ -399,7 +376,6 @@
       draw_types(img);
       draw_features(img);
       img.set(ImageBiasAddr, 32'(bias));
-      draw_pool(img);
       draw_trees(img);
       check_pool(img);
     endfunction
@@ -424,13 +400,16 @@
       end
     endfunction
 
-    // Features on descriptors that some type enables, or on fixed pairs
+    // Features on descriptors that some type enables, or on fixed pairs, with their runs placed in
+    // a shuffled feature order
     function void draw_features(kw_image img);
       bit [15:0] mask = 16'(feed.option("feat_desc_mask", 'hFFFF));
       bit [15:0] pairs = 16'(feed.option("feat_pairs", 0));
       bit [15:0] usable = 0;
       int unsigned pair_of[Features];
       bit pair_en[Features];
+      int unsigned order[Features];
+      int unsigned cursor = 0;
       int unsigned k = 0;
       for (int d = 0; d < Descs; d++)
         for (int t = 0; t < Types; t++) if (mask[d] && feed.layouts[t].used && feed.layouts[t].desc_en[d]) usable[d] = 1;
@@ -442,7 +421,18 @@
         end
         k++;
       end
-      for (int f = 0; f < Features; f++) begin
+
+      // Shuffle the order in which runs are placed
+      foreach (order[i]) order[i] = i;
+      for (int i = Features - 1; i > 0; i--) begin
+        int unsigned j = rng.below(i + 1);
+        int unsigned held = order[i];
+        order[i] = order[j];
+        order[j] = held;
+      end
+
+      foreach (order[i]) begin
+        int unsigned f = order[i];
         kw_feature_draw fd = new();
         fd.rng = rng;
         fd.usable = usable;
@@ -453,47 +443,23 @@
         fd.paired = pairs != 0;
         fd.pair_en = pair_en[f];
         fd.pair_desc = 4'(pair_of[f]);
+        fd.room = Cfg.comparators - cursor;
+        fd.longest = Cfg.thresholds;
         fd.draw();
         img.set(ImageFeatureBase + 2 * f, {fd.en, fd.use_state, 3'd0, fd.word, 4'd0, fd.desc, 12'd0, fd.shift});
         img.set(ImageFeatureBase + 2 * f + 1, 32'(fd.offset));
-      end
-    endfunction
-
-    // Runs placed in a shuffled feature order, each after an optional unused stretch
-    function void draw_pool(kw_image img);
-      int unsigned order[Features];
-      int unsigned cursor = 0;
-      foreach (order[i]) order[i] = i;
-      for (int i = Features - 1; i > 0; i--) begin
-        int unsigned j = rng.below(i + 1);
-        int unsigned held = order[i];
-        order[i] = order[j];
-        order[j] = held;
-      end
-      foreach (order[i]) begin
-        int unsigned f = order[i];
-        kw_pool_run run = new();
-        run.rng = rng;
-        run.room = Cfg.comparators - cursor;
-        run.longest = Cfg.thresholds;
-        run.saturate = saturate;
-        run.draw();
-        if (run.thresholds.size() != run.len) $fatal(1, "kw_pool_run: post_randomize() did not run");
-        cursor += run.skip;
-        foreach (run.thresholds[r])
-          img.set(ImagePoolBase + cursor + r, {1'b1, 2'd0, 5'(f), 3'd0, 5'(r), 16'(run.thresholds[r])});
-        cursor += run.len;
-        run_len[f] = run.len;
+        cursor += fd.skip;
+        foreach (fd.thresholds[r])
+          img.set(ImagePoolBase + cursor + r, {1'b1, 2'd0, 5'(f), 3'd0, 5'(r), 16'(fd.thresholds[r])});
+        cursor += fd.len;
+        run_len[f] = fd.len;
       end
     endfunction
 
     function void draw_trees(kw_image img);
       for (int t = 0; t < Cfg.trees; t++) begin
         kw_tree_draw tree = new();
-        tree.rng = rng;
-        tree.run_len = run_len;
-        tree.saturate = saturate;
-        tree.draw();
+        tree.fill(rng, run_len, right_pct, in_run_pct, -int'(leaf_limit) - int'(saturate), int'(leaf_limit));
         for (int n = 0; n < TreeNodes; n++)
           img.set(ImageNodeBase + ImageNodeStride * t + n,
                   {15'd0, tree.node_right[n], 3'd0, tree.node_rank[n], 3'd0, tree.node_feature[n]});

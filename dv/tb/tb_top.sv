@@ -484,8 +484,8 @@ module tb_top;
   // Swap between two models under traffic, with a fresh model now and then
   task automatic run_swaps(kw_image first, kw_image second);
     kw_image img_b = second;
+    kw_swap_point plan = new();
     for (int n = 0; n < swaps_wanted; n++) begin
-      kw_swap_point plan = new();
       plan.time_in(traffic_rng);
       wait_cycles(plan.delay);
       if (fresh_every != 0 && n > 0 && n % fresh_every == 0) begin

@@ -20,21 +20,21 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
    * - Class
      - Role
    * - ``kw_ensemble``
-     - draws a model that passes the ARM checks, from the bias and the parts below, writes it into a
-       ``kw_image`` and checks the pool rule on the result
+     - draws a model that passes the ARM checks: the bias, the leaf range, the share of right
+       default directions and the share of node ranks inside the feature's run, then the parts
+       below. It writes the model into a ``kw_image`` and checks the pool rule on the result.
    * - ``kw_feature_draw``
-     - one feature: enable, descriptor among those a type enables, state word, shift and offset
-   * - ``kw_pool_run``
-     - one feature's run: its length, the unused stretch before it, and sorted thresholds
+     - one feature: enable, descriptor among those a type enables, state word, shift, offset, and
+       its run in the pool (length, unused stretch before it, sorted thresholds), placed in a
+       shuffled feature order
    * - ``kw_tree_draw``
-     - one tree: its leaf range, share of right default directions and share of node ranks inside
-       the feature's run, then its 63 nodes and 64 leaves
+     - the 63 nodes and 64 leaves of one tree
    * - ``kw_type_rules``
      - the eight update rules of one type
    * - ``kw_act_table``
      - ``INST_ACT`` thresholds of every instrument, some with sell at or above buy
    * - ``kw_traffic_shape``
-     - idle gaps and back-to-back bursts of frames, with new limits every 16 to 96 frames
+     - idle gaps and back-to-back bursts of frames, with new limits every 64 to 512 frames
    * - ``kw_live_write``
      - the beat of a frame at which an ``INST_CAM`` or ``INST_ACT`` write is issued, inside the
        window of the frames file, and the write as the model sees it

@@ -26,8 +26,10 @@ The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module,
      - drives frames on ``s_axis`` with the idle gaps of the frames file and records the edge of
        every beat
    * - ``kw_axil_driver``
-     - AXI4-Lite master with one write and one read in flight; register addresses come from
-       ``sw/kw_regs.h`` through ``dv/tb/kw_dpi.c``
+     - AXI4-Lite master with one write and one read in flight by default, or several of each,
+       with a delay per request on its address and data channels and random low stretches of
+       ``bready`` and ``rready``; register addresses come from ``sw/kw_regs.h`` through
+       ``dv/tb/kw_dpi.c``
    * - ``kw_monitor``
      - records every ``m_dec`` transfer and every ``m_log`` transfer with its edge
    * - ``kw_model``
@@ -37,6 +39,12 @@ The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module,
    * - ``kw_scoreboard``
      - compares records in order, bit for bit and edge for edge, measures L and its spread, and
        checks the log stream against the records and the FIFO depth
+
+A checker module, ``kw_port_checks``, is instantiated in ``tb_top`` and runs in every test. It
+models the internal reset as released at the second rising edge after ``rst_n`` rises, and its
+concurrent assertions check that no port presents or accepts a transfer while that reset is
+asserted, that ``s_axis_tready`` is high at every other edge, that write responses, read data and
+log records hold until they are taken, and that no response comes before its request.
 
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the
@@ -184,6 +192,55 @@ Tests
      - reset in the middle of a frame, records before it checked, ports quiet during it, a frame
        and an AXI4-Lite read in the first ready cycle, reset state, arming the copy loaded before
      - reset in mid-traffic, first cycle after reset
+   * - ``reset_idle``
+     - reset of an idle block after checked traffic, the state after reset, messages dropped
+       before the first swap, then a full load, ARM, swap and traffic
+     - reset alone, state after reset, no model until the first swap
+   * - ``reset_frame``
+     - reset after one to three beats of a frame whose remaining bytes form a whole frame; those
+       bytes are the first transferred after reset and must be parsed as a frame
+     - reset mid-frame, first beat after reset starts a frame
+   * - ``reset_datagram``
+     - reset while at least two decisions are between their trigger beat and their record
+     - messages in flight discarded
+   * - ``reset_scan``
+     - reset during the CRC scan after ARM, then both image copies armed from what they kept
+     - reset while scanning, copies kept
+   * - ``reset_drain``
+     - long messages, swaps until ``CTX_STATUS`` reads ``DRAINING``, then reset and both copies
+       armed
+     - reset while draining
+   * - ``reset_axil``
+     - reset with a write response held by ``bready`` and a read response held by ``rready``,
+       ``irq`` high from the written ``IRQ_ENABLE``
+     - pending responses dropped, ``irq`` low in reset
+   * - ``reset_log``
+     - ``m_log_tready`` low until the log FIFO is full and copies are dropped, reset, then
+       ``m_log_tvalid`` must stay low with ``m_log_tready`` still low
+     - log entries discarded
+   * - ``reset_first_cycle``
+     - three resets, each with a frame and one AXI4-Lite request waiting from the edge after
+       ``rst_n`` rises: write address and data together, write data before address, and a read;
+       every handshake at the first edge its ready is high
+     - first cycle after reset on every channel
+   * - ``reset_pulse``
+     - a reset of one edge in mid-frame, and ``rst_n`` falling again one and two edges after it
+       rises, with a read and a frame waiting through both resets
+     - short and repeated resets
+   * - ``axil_handshake``
+     - 400 random accesses with up to three writes and three reads in flight, random address and
+       data delays and random low stretches of ``bready`` and ``rready``; a read and a write of one
+       register together, back-to-back accesses, address before data and data before address, a
+       second write and a second read while a response is held; SLVERR for unmapped addresses,
+       bad strobes and read-only words; every access refused while scanning and while draining,
+       with nothing changed; three seeds
+     - AXI4-Lite handshakes, SLVERR cases of the register map
+   * - ``arm_pool``
+     - shadow images that break the pool rule (a second run, a run split by a hole, descending
+       thresholds, thresholds descending as signed numbers only, 32 entries, interleaved and
+       nested runs) each refused with code 2 during traffic, then a correct image with a run of
+       31 and adjacent runs swapped in, and the untouched copy swapped back
+     - ``FAIL_CODE`` 2 for every pool rule, nothing changed by a failure
    * - ``rate``
      - frames back to back, every payload beat full of 16-byte messages
      - no message lost or late
@@ -239,3 +296,8 @@ These points are not fixed by the specification, and the model takes the reading
   error.
 * Unlisted bits of the global registers read as 0.
 * The acceptance of a message, which decides its context, happens at the beat of its 16th byte.
+* A read returns the value of the last write whose address and data were both transferred at or
+  before the edge of the read address. A write transferred after that edge and before the read
+  data may be seen or not.
+* If ``rst_n`` is first sampled high at edge R, the internal reset is released at edge R + 1, so
+  ``s_axis_tready`` must be high at edge R + 2 and every port must be quiet at edges R and R + 1.

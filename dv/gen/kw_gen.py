@@ -871,6 +871,17 @@ def gen_reset(rng):
     return feed, stim
 
 
+def gen_long_messages(rng):
+    """Long messages back to back, so that a swap drains for tens of cycles."""
+    feed = base_feed(rng, n_types=3)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(160):
+        msgs = [prof.message(length=rng.randrange(300, 900)) for _ in range(rng.randrange(1, 3))]
+        prof.frame(prof.datagram(msgs), gap=0)
+    return feed, stim
+
+
 def gen_registers(rng):
     feed = base_feed(rng, n_types=2, n_insts=8)
     stim = Stimulus(rng, feed)
@@ -906,6 +917,17 @@ TESTS = {
     "accept_boundary": gen_accept_boundary,
     "log": gen_log,
     "reset": gen_reset,
+    "reset_idle": gen_reset,
+    "reset_frame": gen_reset,
+    "reset_datagram": gen_reset,
+    "reset_scan": gen_reset,
+    "reset_drain": gen_long_messages,
+    "reset_axil": gen_reset,
+    "reset_log": gen_log,
+    "reset_first_cycle": gen_reset,
+    "reset_pulse": gen_reset,
+    "axil_handshake": gen_long_messages,
+    "arm_pool": gen_reset,
     "rate": gen_rate,
     "latency_soak": gen_soak,
     "swap_under_load": gen_swap_under_load,

@@ -1268,18 +1268,46 @@ package kw_tb_pkg;
     longint b_edge;
     longint a_edge;
     longint issued;
+
+    // Cycles from issue to the first address or data valid
+    int unsigned addr_delay;
+    int unsigned data_delay;
+    bit addr_done;
+    bit data_done;
+
+    // Edge at which both address and data of a write had been transferred
+    function longint accept_edge();
+      return (a_edge > w_edge) ? a_edge : w_edge;
+    endfunction
   endclass
 
-  // AXI4-Lite master with one write and one read in flight, advanced once per clock edge
+  // AXI4-Lite master, advanced once per clock edge. By default it keeps one write and one read in
+  // flight and holds bready and rready high; max_writes, max_reads and the stall settings widen it.
   class kw_axil_driver;
     kw_axil_req wq[$];
     kw_axil_req rq[$];
     kw_axil_req wcur;
     kw_axil_req rcur;
-    bit aw_done;
-    bit w_done;
-    bit ar_done;
     string error;
+
+    // Requests by channel, oldest first
+    kw_axil_req aw_wait[$];
+    kw_axil_req w_wait[$];
+    kw_axil_req b_wait[$];
+    kw_axil_req ar_wait[$];
+    kw_axil_req r_wait[$];
+
+    int unsigned max_writes = 1;
+    int unsigned max_reads = 1;
+
+    // Random low stretches of bready and rready, off without an rng
+    kw_rng rng;
+    int unsigned stall_pct;
+    int unsigned stall_max = 1;
+    int unsigned b_stall;
+    int unsigned r_stall;
+    bit hold_bready;
+    bit hold_rready;
 
     bit awvalid;
     bit [17:0] awaddr;
@@ -1296,64 +1324,103 @@ package kw_tb_pkg;
       rcur = null;
       wq.delete();
       rq.delete();
+      aw_wait.delete();
+      w_wait.delete();
+      b_wait.delete();
+      ar_wait.delete();
+      r_wait.delete();
       awvalid = 0;
       wvalid = 0;
       arvalid = 0;
     endfunction
 
+    function bit idle();
+      return wq.size() == 0 && rq.size() == 0 && b_wait.size() == 0 && r_wait.size() == 0;
+    endfunction
+
+    function void set_error(string text);
+      if (error == "") error = text;
+    endfunction
+
+    function bit stall_ready(ref int unsigned left, input bit hold);
+      if (hold) return 0;
+      if (rng == null || stall_pct == 0) return 1;
+      if (left > 0) begin
+        left--;
+        return 0;
+      end
+      if (rng.chance(stall_pct)) begin
+        left = rng.below(stall_max);
+        return 0;
+      end
+      return 1;
+    endfunction
+
     function void tick(longint edge_now, bit awready, bit wready, bit bvalid, bit [1:0] bresp, bit arready,
                        bit rvalid, bit [31:0] rdata, bit [1:0] rresp);
-      if (wcur != null) begin
-        if (awvalid && awready) begin
-          aw_done = 1;
-          wcur.a_edge = edge_now;
-        end
-        if (wvalid && wready) begin
-          w_done = 1;
-          wcur.w_edge = edge_now;
-        end
-        if (bvalid && bready) begin
-          if (!(aw_done && w_done)) error = "write response before address and data";
-          wcur.resp = bresp;
-          wcur.b_edge = edge_now;
-          wcur.done = 1;
-          wcur = null;
-        end
-      end else if (bvalid) error = "write response without a write";
-      if (rcur != null) begin
-        if (arvalid && arready) begin
-          ar_done = 1;
-          rcur.a_edge = edge_now;
-        end
-        if (rvalid && rready) begin
-          if (!ar_done) error = "read data before address";
-          rcur.resp = rresp;
-          rcur.rdata = rdata;
-          rcur.b_edge = edge_now;
-          rcur.done = 1;
-          rcur = null;
-        end
-      end else if (rvalid) error = "read data without a read";
-      if (wcur == null && wq.size() > 0) begin
-        wcur = wq.pop_front();
-        wcur.issued = edge_now;
-        aw_done = 0;
-        w_done = 0;
+      // Take the handshakes of this edge
+      if (awvalid && awready) begin
+        aw_wait[0].addr_done = 1;
+        aw_wait[0].a_edge = edge_now;
+        void'(aw_wait.pop_front());
       end
-      if (rcur == null && rq.size() > 0) begin
-        rcur = rq.pop_front();
-        rcur.issued = edge_now;
-        ar_done = 0;
+      if (wvalid && wready) begin
+        w_wait[0].data_done = 1;
+        w_wait[0].w_edge = edge_now;
+        void'(w_wait.pop_front());
       end
-      awvalid = wcur != null && !aw_done;
-      wvalid = wcur != null && !w_done;
-      if (wcur != null) begin
-        awaddr = wcur.addr;
-        wdata = wcur.data;
-        wstrb = wcur.strb;
+      if (bvalid && b_wait.size() == 0) set_error("write response without a write");
+      else if (bvalid && bready) begin
+        kw_axil_req req = b_wait.pop_front();
+        if (!(req.addr_done && req.data_done)) set_error("write response before address and data");
+        req.resp = bresp;
+        req.b_edge = edge_now;
+        req.done = 1;
       end
-      arvalid = rcur != null && !ar_done;
-      if (rcur != null) araddr = rcur.addr;
+      if (arvalid && arready) begin
+        ar_wait[0].addr_done = 1;
+        ar_wait[0].a_edge = edge_now;
+        void'(ar_wait.pop_front());
+      end
+      if (rvalid && r_wait.size() == 0) set_error("read data without a read");
+      else if (rvalid && rready) begin
+        kw_axil_req req = r_wait.pop_front();
+        if (!req.addr_done) set_error("read data before address");
+        req.resp = rresp;
+        req.rdata = rdata;
+        req.b_edge = edge_now;
+        req.done = 1;
+      end
+
+      // Issue new requests
+      if (b_wait.size() < max_writes && wq.size() > 0) begin
+        kw_axil_req req = wq.pop_front();
+        req.issued = edge_now;
+        aw_wait.push_back(req);
+        w_wait.push_back(req);
+        b_wait.push_back(req);
+      end
+      if (r_wait.size() < max_reads && rq.size() > 0) begin
+        kw_axil_req req = rq.pop_front();
+        req.issued = edge_now;
+        ar_wait.push_back(req);
+        r_wait.push_back(req);
+      end
+      wcur = (b_wait.size() > 0) ? b_wait[0] : null;
+      rcur = (r_wait.size() > 0) ? r_wait[0] : null;
+
+      // Drive the channels for the next edge
+      awvalid = aw_wait.size() > 0 && edge_now >= aw_wait[0].issued + aw_wait[0].addr_delay;
+      if (awvalid) awaddr = aw_wait[0].addr;
+      wvalid = w_wait.size() > 0 && edge_now >= w_wait[0].issued + w_wait[0].data_delay;
+      if (wvalid) begin
+        wdata = w_wait[0].data;
+        wstrb = w_wait[0].strb;
+      end
+      arvalid = ar_wait.size() > 0 && edge_now >= ar_wait[0].issued + ar_wait[0].addr_delay;
+      if (arvalid) araddr = ar_wait[0].addr;
+      bready = stall_ready(b_stall, hold_bready);
+      rready = stall_ready(r_stall, hold_rready);
     endfunction
   endclass
 

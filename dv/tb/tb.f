@@ -1,3 +1,5 @@
++incdir+dv/tb
 dv/tb/kw_tb_pkg.sv
+dv/tb/kw_port_checks.sv
 dv/tb/tb_top.sv
 dv/tb/kw_dpi.c

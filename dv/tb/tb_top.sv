@@ -79,6 +79,39 @@ module tb_top;
       .irq           (irq)
   );
 
+  // Reset and handshake rules at the ports, in every test
+  kw_port_checks port_checks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_dec_valid   (m_dec_valid),
+      .m_log_tvalid  (m_log_tvalid),
+      .m_log_tready  (m_log_tready),
+      .m_log_tdata   (m_log_tdata),
+      .m_log_tlast   (m_log_tlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
   // Testbench objects
   kw_rng           rng;
   kw_feed          feed;
@@ -144,6 +177,7 @@ module tb_top;
 
     // Ports stay quiet while the block is in reset
     // The first edge of the power-on reset only applies it
+    if (!rst_n) in_reset = 1;
     if (!rst_n) begin
       since_rise = 0;
       if (low_edges < 1000) low_edges++;
@@ -989,7 +1023,9 @@ module tb_top;
         fail($sformatf("first AXI4-Lite address accepted at %0d, arready first high at %0d", id_req.a_edge,
                        first_ar_edge));
       if (stream.sent.size() == 0 || stream.sent[0].beat_edge[0] != first_ready_edge)
-        fail("first frame not accepted in the first cycle after reset");
+        fail($sformatf("first frame not accepted in the first cycle after reset: tready first high at %0d (%0d by the port tracker), %0d frames sent, first beat at %0d, %0d beats of %0d",
+                       first_ready_edge, ready_edge_s, stream.sent.size(), stream.sent.size() ? stream.sent[0].beat_edge[0] : -1,
+                       stream.sent.size() ? stream.sent[0].beats_sent : 0, stream.sent.size() ? stream.sent[0].beats() : 0));
     end
     $display("[tb] first transfers after reset at edge %0d", first_ready_edge);
     expect_reg(REG_CTX_STATUS, 0, 0, "CTX_STATUS after reset");
@@ -1017,6 +1053,9 @@ module tb_top;
     drain();
     check_all("after reset");
   endtask
+
+`include "tb_reset_tests.svh"
+`include "tb_axil_tests.svh"
 
   // Model self-check against known values
   task automatic test_model_selfcheck();
@@ -1098,6 +1137,17 @@ module tb_top;
       "swap": test_swap();
       "accept_boundary": test_accept_boundary();
       "reset": test_reset();
+      "reset_idle": test_reset_idle();
+      "reset_frame": test_reset_frame();
+      "reset_datagram": test_reset_mid("datagram");
+      "reset_scan": test_reset_mid("scan");
+      "reset_drain": test_reset_mid("drain");
+      "reset_axil": test_reset_mid("axil");
+      "reset_log": test_reset_mid("log");
+      "reset_first_cycle": test_reset_first_cycle();
+      "reset_pulse": test_reset_pulse();
+      "axil_handshake": test_axil_handshake();
+      "arm_pool": test_arm_pool();
       default: test_traffic();
     endcase
     pass();

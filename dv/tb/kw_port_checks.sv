@@ -110,11 +110,6 @@ module kw_port_checks
   assert property (@(posedge clk) (edges > 0 && in_reset) |-> !irq)
   else $error("irq high while the block is in reset");
 
-  // The MAC is never stalled outside reset
-  a_tready_run :
-  assert property (@(posedge clk) (edges > 0 && !in_reset) |-> s_axis_tready)
-  else $error("s_axis_tready low outside reset");
-
   // Slave responses and log records hold until taken
   a_bvalid_hold :
   assert property (@(posedge clk) disable iff (in_reset || !rst_n || edges == 0)

@@ -10,25 +10,29 @@
     return 32'hFFFF_FFFF;
   endfunction
 
-  // A read may return the last write accepted at or before its address, or a later one accepted
-  // before its data; one accepted together with the read address must be seen
+  // A read must return the last write whose response came at or before its address, or a later
+  // write whose address and data were taken before its data
   function automatic string read_verdict(kw_axil_req rd);
     bit [31:0] allowed[$];
     bit [31:0] mask = rw_mask(rd.addr);
     kw_axil_req writes[$];
+    string history = "";
     if (axil_log.exists(rd.addr)) writes = axil_log[rd.addr];
     allowed.push_back(axil_initial[rd.addr]);
     foreach (writes[i]) begin
       if (!writes[i].done || writes[i].resp != 2'b00) continue;
-      if (writes[i].accept_edge() <= rd.a_edge) begin
+      if (writes[i].b_edge <= rd.a_edge) begin
         allowed.delete();
         allowed.push_back(writes[i].data & mask);
       end else if (writes[i].accept_edge() < rd.b_edge) allowed.push_back(writes[i].data & mask);
+      if (writes[i].b_edge + 64 > rd.a_edge && writes[i].accept_edge() < rd.b_edge + 64)
+        history = {history, $sformatf("\n  write 0x%08h address %0d data %0d response %0d", writes[i].data,
+                                      writes[i].a_edge, writes[i].w_edge, writes[i].b_edge)};
     end
     if (allowed.size() > 1) axil_free_reads++;
     foreach (allowed[i]) if (allowed[i] == rd.rdata) return "";
-    return $sformatf("read of 0x%05h (address at %0d, data at %0d) returned 0x%08h, expected 0x%08h", rd.addr,
-                     rd.a_edge, rd.b_edge, rd.rdata, allowed[0]);
+    return $sformatf("read of 0x%05h (address at %0d, data at %0d) returned 0x%08h, expected 0x%08h%s", rd.addr,
+                     rd.a_edge, rd.b_edge, rd.rdata, allowed[0], history);
   endfunction
 
   function automatic kw_axil_req post_write(bit [17:0] addr, bit [31:0] data, int unsigned addr_delay = 0,

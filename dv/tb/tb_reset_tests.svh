@@ -40,13 +40,18 @@
     $display("[tb] rst_n sampled low at edges %0d to %0d", reset_low_edge, reset_high_edge - 1);
   endtask
 
-  // Wait for the end of the internal reset and check its length
+  string release_error;
+
+  // Wait for the end of the internal reset and check its length. A late s_axis_tready fails the
+  // test at its end, so that the rest of the test still runs.
   task automatic wait_release();
     while (in_reset) @(posedge clk);
     @(negedge clk);
-    if (ready_edge_s != reset_high_edge + 2)
-      fail($sformatf("s_axis_tready first high at edge %0d, rst_n first sampled high at %0d", ready_edge_s,
-                     reset_high_edge));
+    if (ready_edge_s != reset_high_edge + 2 && release_error == "") begin
+      release_error = $sformatf("s_axis_tready first high at edge %0d, rst_n first sampled high at %0d", ready_edge_s,
+                                reset_high_edge);
+      $display("[tb] %s", release_error);
+    end
   endtask
 
   // Check the records of the traffic before the reset and that nothing left after it

@@ -1150,6 +1150,7 @@ module tb_top;
       "arm_pool": test_arm_pool();
       default: test_traffic();
     endcase
+    if (release_error != "") fail(release_error);
     pass();
   end
 

@@ -43,8 +43,9 @@ The testbench is made of plain classes in ``dv/tb/kw_tb_pkg.sv`` and one module,
 A checker module, ``kw_port_checks``, is instantiated in ``tb_top`` and runs in every test. It
 models the internal reset as released at the second rising edge after ``rst_n`` rises, and its
 concurrent assertions check that no port presents or accepts a transfer while that reset is
-asserted, that ``s_axis_tready`` is high at every other edge, that write responses, read data and
-log records hold until they are taken, and that no response comes before its request.
+asserted, that write responses, read data and log records hold until they are taken, and that no
+response comes before its request. The reset tests also check that ``s_axis_tready`` is high at
+the first edge after the release.
 
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the
@@ -296,8 +297,9 @@ These points are not fixed by the specification, and the model takes the reading
   error.
 * Unlisted bits of the global registers read as 0.
 * The acceptance of a message, which decides its context, happens at the beat of its 16th byte.
-* A read returns the value of the last write whose address and data were both transferred at or
-  before the edge of the read address. A write transferred after that edge and before the read
-  data may be seen or not.
+* A read returns the value of the last write whose response was transferred at or before the edge
+  of the read address. A later write whose address and data were transferred before the read data
+  may be seen or not. A read and a write whose address and data are transferred at one edge must
+  see the write.
 * If ``rst_n`` is first sampled high at edge R, the internal reset is released at edge R + 1, so
   ``s_axis_tready`` must be high at edge R + 2 and every port must be quiet at edges R and R + 1.

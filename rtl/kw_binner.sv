@@ -38,7 +38,9 @@ module kw_binner
 
   localparam int unsigned Copies = 2;
   localparam int unsigned Comparators = CFG.comparators;
-  localparam int unsigned ReadbackWords = 4;
+  localparam int unsigned Features = CFG.features;
+  localparam int unsigned Lanes = SlotFeatureLanes;
+  localparam int unsigned LaneWidth = FeatureLaneIndexWidth;
 
   // Image word layout
   localparam int unsigned ValidBit = 31;
@@ -48,12 +50,36 @@ module kw_binner
   localparam logic [ImageAddrWidth-1:0] FirstWord = ImageAddrWidth'(ImagePoolBase);
   localparam logic [ImageAddrWidth-1:0] EndWord = ImageAddrWidth'(ImagePoolBase + Comparators);
 
+  // Shadow write decode, split into rows and columns of the pool
+  localparam int unsigned ColumnWidth = ComparatorIndexWidth / 2;
+  localparam int unsigned RowWidth = ComparatorIndexWidth - ColumnWidth;
+  localparam int unsigned Columns = 1 << ColumnWidth;
+  localparam int unsigned Rows = 1 << RowWidth;
+
+  // Readback groups of four words
+  localparam int unsigned GroupWords = 4;
+  localparam int unsigned GroupWidth = ImageAddrWidth - 2;
+  localparam int unsigned Groups = (Comparators + GroupWords - 1) / GroupWords;
+  localparam int unsigned GroupLevels = kw_idx_w(Groups);
+  localparam int unsigned GroupLeaves = 1 << GroupLevels;
+  localparam logic [GroupWidth-1:0] FirstGroup = FirstWord[ImageAddrWidth-1:2];
+  localparam logic [GroupWidth-1:0] EndGroup = GroupWidth'(FirstGroup + Groups);
+
+  // Bin reduction over the pool
+  localparam int unsigned ReduceLevels = kw_idx_w(Comparators);
+  localparam int unsigned ReduceLeaves = 1 << ReduceLevels;
+
   typedef struct packed {
     logic                         valid;
     logic [FeatureIndexWidth-1:0] feature;
     logic [RankWidth-1:0]         rank;
     logic [FeatureWidth-1:0]      threshold;
   } pool_entry_t;
+
+  typedef logic [GroupWords-1:0][31:0] group_word_t;
+
+  // Bins of every lane as bit planes, one bit per lane
+  typedef logic [BinWidth-1:0][Lanes-1:0] lane_bins_t;
 
   // Config word of one pool entry
   function automatic logic [31:0] image_word(pool_entry_t entry);
@@ -67,61 +93,286 @@ module kw_binner
   endfunction
 
   // ------------------------------------------------------------------
-  // Config banks
+  // Shadow write decode
 
-  pool_entry_t [              Copies-1:0][Comparators-1:0] pool;
-
-  logic                                                    shadow_hit;
-  logic        [ComparatorIndexWidth-1:0]                  shadow_offset;
-  logic        [ComparatorIndexWidth-1:0]                  shadow_index;
+  logic                                   shadow_hit;
+  logic        [ComparatorIndexWidth-1:0] shadow_index;
+  logic        [              Copies-1:0] write_copy;
+  logic        [                Rows-1:0] write_row;
+  logic        [             Columns-1:0] write_column;
+  pool_entry_t                            write_entry;
 
   assign shadow_hit = shadow_i.valid && shadow_i.address >= FirstWord && shadow_i.address < EndWord;
-  assign shadow_offset = ComparatorIndexWidth'(shadow_i.address - FirstWord);
-  assign shadow_index = shadow_offset;
+  assign shadow_index = ComparatorIndexWidth'(shadow_i.address - FirstWord);
 
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    for (genvar c = 0; c < Comparators; c++) begin : g_entry
-      pool_entry_t entry;
-      logic        write_entry;
+  assign write_entry = '{
+          valid: shadow_i.data[ValidBit],
+          feature: shadow_i.data[FeatureLsb+:FeatureIndexWidth],
+          rank: shadow_i.data[RankLsb+:RankWidth],
+          threshold: shadow_i.data[ThresholdLsb+:FeatureWidth]
+      };
 
-      assign write_entry = shadow_hit && shadow_i.copy == 1'(copy) &&
-          shadow_index == ComparatorIndexWidth'(c);
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_write_copy
+    assign write_copy[copy] = shadow_hit && shadow_i.copy == 1'(copy);
+  end
+
+  for (genvar row = 0; row < Rows; row++) begin : g_write_row
+    assign write_row[row] = shadow_index[ColumnWidth+:RowWidth] == RowWidth'(row);
+  end
+
+  for (genvar column = 0; column < Columns; column++) begin : g_write_column
+    if (ColumnWidth == 0) begin : g_single
+      assign write_column[column] = 1'b1;
+    end else begin : g_decode
+      assign write_column[column] = shadow_index[ColumnWidth-1:0] == ColumnWidth'(column);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Map and lanes as bit planes
+
+  logic [    Features-1:0]               map_present;
+  logic [   LaneWidth-1:0][Features-1:0] map_lane_plane;
+  logic [       Lanes-1:0]               lane_valid;
+  logic [FeatureWidth-1:0][   Lanes-1:0] lane_value_plane;
+
+  for (genvar f = 0; f < Features; f++) begin : g_map_plane
+    assign map_present[f] = map_i[f].present;
+    for (genvar k = 0; k < LaneWidth; k++) begin : g_bit
+      assign map_lane_plane[k][f] = map_i[f].lane[k];
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_plane
+    assign lane_valid[l] = lane_i[l].valid;
+    for (genvar k = 0; k < FeatureWidth; k++) begin : g_bit
+      assign lane_value_plane[k][l] = lane_i[l].value[k];
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Comparators
+
+  // Checks only
+  logic [Comparators-1:0] rank_overflow;
+  logic [Comparators-1:0] select_empty;
+
+  for (genvar c = 0; c < Comparators; c++) begin : g_comparator
+    pool_entry_t [Copies-1:0] entry;
+
+    // Hold both copies of the entry
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+      pool_entry_t stored;
+      logic        write_enable;
+
+      assign write_enable = write_copy[copy] && write_row[c/Columns] && write_column[c%Columns];
 
       always_ff @(posedge clk) begin
-        if (write_entry) begin
-          entry.valid     <= shadow_i.data[ValidBit];
-          entry.feature   <= shadow_i.data[FeatureLsb+:FeatureIndexWidth];
-          entry.rank      <= shadow_i.data[RankLsb+:RankWidth];
-          entry.threshold <= shadow_i.data[ThresholdLsb+:FeatureWidth];
+        if (write_enable) begin
+          stored <= write_entry;
         end
       end
 
-      assign pool[copy][c] = entry;
+      assign entry[copy] = stored;
     end
+
+    // Select the lane of this comparator's feature from the E4 map
+    logic                         map_valid;
+    logic [FeatureIndexWidth-1:0] map_feature;
+    logic                         select_present_d;
+    logic [        LaneWidth-1:0] select_lane_d;
+    logic                         select_present;
+    logic [        LaneWidth-1:0] select_lane;
+
+    assign map_valid = entry[slot_map_i.context_id].valid;
+    assign map_feature = entry[slot_map_i.context_id].feature;
+    assign select_present_d = map_valid && map_present[map_feature];
+
+    for (genvar k = 0; k < LaneWidth; k++) begin : g_lane_bit
+      assign select_lane_d[k] = map_lane_plane[k][map_feature];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_present <= 1'b0;
+      end else begin
+        select_present <= select_present_d;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      select_lane <= select_lane_d;
+    end
+
+    // Compare the selected lane's value with the threshold at E5
+    logic signed [FeatureWidth-1:0] threshold;
+    logic        [   RankWidth-1:0] rank;
+    logic signed [FeatureWidth-1:0] value;
+    logic                           at_or_above;
+
+    assign threshold = entry[slot_i.context_id].threshold;
+    assign rank = entry[slot_i.context_id].rank;
+
+    for (genvar k = 0; k < FeatureWidth; k++) begin : g_value_bit
+      assign value[k] = lane_value_plane[k][select_lane];
+    end
+
+    assign at_or_above = select_present && value >= threshold;
+
+    // End the run where the next comparator is below the value or reads another lane
+    logic                      continues;
+    logic                      boundary;
+    logic       [BinWidth-1:0] bin;
+    logic       [   Lanes-1:0] lane_hit;
+    lane_bins_t                planes;
+
+    if (c + 1 < Comparators) begin : g_next
+      assign continues = g_comparator[c+1].at_or_above &&
+          g_comparator[c+1].select_lane == select_lane;
+    end else begin : g_last
+      assign continues = 1'b0;
+    end
+
+    assign boundary = at_or_above && !continues;
+    assign bin = BinWidth'(rank) + 1'b1;
+    assign lane_hit = boundary ? Lanes'(1) << select_lane : '0;
+
+    // Place the bin in the plane bit of its lane
+    for (genvar b = 0; b < BinWidth; b++) begin : g_bin_bit
+      assign planes[b] = bin[b] ? lane_hit : '0;
+    end
+
+    assign rank_overflow[c] = boundary && rank == '1;
+    assign select_empty[c]  = select_present && !lane_valid[select_lane];
+  end
+
+  // ------------------------------------------------------------------
+  // Bin of each lane
+
+  // OR the comparators in a balanced tree, since a lane has at most one boundary. The any and
+  // multiple bits only feed the boundary check.
+  for (genvar level = 0; level <= ReduceLevels; level++) begin : g_reduce
+    localparam int unsigned Nodes = ReduceLeaves >> level;
+
+    lane_bins_t [Nodes-1:0]            planes;
+    // The root's any bits have no reader
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic       [Nodes-1:0][Lanes-1:0] any;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       [Nodes-1:0][Lanes-1:0] multiple;
+
+    for (genvar n = 0; n < Nodes; n++) begin : g_node
+      if (level == 0 && n < Comparators) begin : g_leaf
+        assign planes[n] = g_comparator[n].planes;
+        assign any[n] = g_comparator[n].lane_hit;
+        assign multiple[n] = '0;
+      end else if (level == 0) begin : g_pad
+        assign planes[n] = '0;
+        assign any[n] = '0;
+        assign multiple[n] = '0;
+      end else begin : g_pair
+        assign planes[n] = g_reduce[level-1].planes[2*n] | g_reduce[level-1].planes[2*n+1];
+        assign any[n] = g_reduce[level-1].any[2*n] | g_reduce[level-1].any[2*n+1];
+        assign multiple[n] = g_reduce[level-1].multiple[2*n] | g_reduce[level-1].multiple[2*n+1] |
+            (g_reduce[level-1].any[2*n] & g_reduce[level-1].any[2*n+1]);
+      end
+    end
+  end
+
+  lane_bins_t             lane_bin;
+  logic       [Lanes-1:0] lane_multiple;
+
+  assign lane_bin = g_reduce[ReduceLevels].planes[0];
+  assign lane_multiple = g_reduce[ReduceLevels].multiple[0];
+
+  // ------------------------------------------------------------------
+  // Bins per feature at E6
+
+  logic [Features-1:0]                map_present_q;
+  logic [Features-1:0][LaneWidth-1:0] map_lane_q;
+  logic [Features-1:0]                bin_present_q;
+  logic [Features-1:0][ BinWidth-1:0] bin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_present_q <= '0;
+      bin_present_q <= '0;
+      slot_o <= '0;
+    end else begin
+      map_present_q <= map_present;
+      bin_present_q <= map_present_q;
+      slot_o <= slot_i;
+    end
+  end
+
+  for (genvar f = 0; f < Features; f++) begin : g_feature
+    logic [LaneWidth-1:0] lane;
+    logic [ BinWidth-1:0] bin_d;
+    logic [ BinWidth-1:0] bin;
+
+    always_ff @(posedge clk) begin
+      lane <= map_i[f].lane;
+    end
+
+    assign map_lane_q[f] = lane;
+
+    // Return the bin of the feature's lane
+    for (genvar b = 0; b < BinWidth; b++) begin : g_bit
+      assign bin_d[b] = map_present_q[f] && lane_bin[b][lane];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bin <= '0;
+      end else begin
+        bin <= bin_d;
+      end
+    end
+
+    assign bin_q[f] = bin;
+    assign bin_o[f].present = bin_present_q[f];
+    assign bin_o[f].bin = bin_q[f];
   end
 
   // ------------------------------------------------------------------
   // Readback
 
-  localparam int unsigned GroupWidth = ImageAddrWidth - 2;
-  localparam logic [GroupWidth-1:0] FirstGroup = FirstWord[ImageAddrWidth-1:2];
+  logic [ GroupWidth-1:0] readback_group;
+  logic [GroupLevels-1:0] readback_offset;
+  logic                   readback_hit;
+  rbd_t                   readback_d;
 
-  rbd_t readback_d;
+  assign readback_group = readback_i.address[ImageAddrWidth-1:2];
+  assign readback_offset = GroupLevels'(readback_group - FirstGroup);
+  assign readback_hit = readback_i.valid && readback_group >= FirstGroup &&
+      readback_group < EndGroup;
 
-  // Gather the four words of the addressed group with an AND-OR over the pool
-  always_comb begin
-    logic [GroupWidth-1:0] group;
-    logic [           1:0] hit;
+  // Select the addressed group of each copy with a mux tree over the group index
+  for (genvar level = 0; level <= GroupLevels; level++) begin : g_readback
+    localparam int unsigned Nodes = GroupLeaves >> level;
 
-    group = readback_i.address[ImageAddrWidth-1:2];
-    readback_d = '0;
-    for (int c = 0; c < Comparators; c++) begin
-      hit[0] = readback_i.valid && !readback_i.copy && group == FirstGroup + GroupWidth'(c / ReadbackWords);
-      hit[1] = readback_i.valid && readback_i.copy && group == FirstGroup + GroupWidth'(c / ReadbackWords);
-      readback_d[32*(c%ReadbackWords)+:32] = readback_d[32*(c%ReadbackWords)+:32] |
-          ({32{hit[0]}} & image_word(pool[0][c])) | ({32{hit[1]}} & image_word(pool[1][c]));
+    group_word_t [Copies-1:0][Nodes-1:0] words;
+
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+      for (genvar n = 0; n < Nodes; n++) begin : g_node
+        if (level == 0) begin : g_leaf
+          for (genvar j = 0; j < GroupWords; j++) begin : g_word
+            if (GroupWords * n + j < Comparators) begin : g_entry
+              assign words[copy][n][j] = image_word(g_comparator[GroupWords*n+j].entry[copy]);
+            end else begin : g_pad
+              assign words[copy][n][j] = '0;
+            end
+          end
+        end else begin : g_pair
+          assign words[copy][n] = readback_offset[level-1] ?
+              g_readback[level-1].words[copy][2*n+1] : g_readback[level-1].words[copy][2*n];
+        end
+      end
     end
   end
+
+  assign readback_d = !readback_hit ? '0 : readback_i.copy ?
+      g_readback[GroupLevels].words[1][0] : g_readback[GroupLevels].words[0][0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,168 +383,13 @@ module kw_binner
   end
 
   // ------------------------------------------------------------------
-  // Map and lanes as plain vectors
-
-  logic        [    CFG.features-1:0]                            map_present_in;
-  logic        [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_in;
-  logic        [SlotFeatureLanes-1:0]                            lane_valid_in;
-  logic signed [SlotFeatureLanes-1:0][         FeatureWidth-1:0] lane_value_in;
-
-  always_comb begin
-    for (int f = 0; f < CFG.features; f++) begin
-      map_present_in[f] = map_i[f].present;
-      map_lane_in[f] = map_i[f].lane;
-    end
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      lane_valid_in[l] = lane_i[l].valid;
-      lane_value_in[l] = lane_i[l].value[FeatureWidth-1:0];
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Per comparator: lane select from E4 to E5, compare from E5 to E6
-
-  logic [     Comparators-1:0]                            select_present_d;
-  logic [     Comparators-1:0][FeatureLaneIndexWidth-1:0] select_lane_d;
-  logic [     Comparators-1:0]                            select_present_q;
-  logic [     Comparators-1:0][FeatureLaneIndexWidth-1:0] select_lane_q;
-
-  logic [     Comparators-1:0]                            at_or_above;
-  logic [     Comparators-1:0]                            boundary;
-  logic [        BinWidth-1:0][          Comparators-1:0] bin_bits;
-  logic [SlotFeatureLanes-1:0][          Comparators-1:0] lane_match;
-  logic [SlotFeatureLanes-1:0][             BinWidth-1:0] lane_bin;
-  logic [     Comparators-1:0]                            rank_last;
-
-  for (genvar c = 0; c < Comparators; c++) begin : g_comparator
-    logic                                map_valid;
-    logic        [FeatureIndexWidth-1:0] map_feature;
-    logic signed [     FeatureWidth-1:0] threshold;
-    logic        [        RankWidth-1:0] rank;
-
-    assign map_valid = slot_map_i.context_id ? pool[1][c].valid : pool[0][c].valid;
-    assign map_feature = slot_map_i.context_id ? pool[1][c].feature : pool[0][c].feature;
-    assign threshold = $signed(slot_i.context_id ? pool[1][c].threshold : pool[0][c].threshold);
-    assign rank = slot_i.context_id ? pool[1][c].rank : pool[0][c].rank;
-
-    // Take the map entry of this comparator's feature
-    always_comb begin
-      logic                             present;
-      logic [FeatureLaneIndexWidth-1:0] lane;
-      logic                             hit;
-
-      present = 1'b0;
-      lane = '0;
-      for (int f = 0; f < CFG.features; f++) begin
-        hit = map_feature == FeatureIndexWidth'(f);
-        present = present | (hit & map_present_in[f]);
-        lane = lane | ({FeatureLaneIndexWidth{hit}} & map_lane_in[f]);
-      end
-      select_present_d[c] = map_valid && present;
-      select_lane_d[c] = lane;
-    end
-
-    // Compare the selected lane's value with the threshold
-    always_comb begin
-      logic signed [FeatureWidth-1:0] value;
-      logic        [    BinWidth-1:0] rank_next;
-
-      value = '0;
-      for (int l = 0; l < SlotFeatureLanes; l++) begin
-        lane_match[l][c] = select_lane_q[c] == FeatureLaneIndexWidth'(l);
-        value = value | ({FeatureWidth{lane_match[l][c]}} & lane_value_in[l]);
-      end
-      at_or_above[c] = select_present_q[c] && value >= threshold;
-      rank_next = BinWidth'(rank) + 1'b1;
-      for (int b = 0; b < BinWidth; b++) begin
-        bin_bits[b][c] = rank_next[b];
-      end
-      rank_last[c] = rank == '1;
-    end
-  end
-
-  logic [CFG.features-1:0]                            map_present_q;
-  logic [CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_present_q <= '0;
-      map_present_q <= '0;
-    end else begin
-      select_present_q <= select_present_d;
-      map_present_q <= map_present_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    select_lane_q <= select_lane_d;
-    map_lane_q <= map_lane_in;
-  end
-
-  // Mark the last comparator of each thermometer run at or below the value
-  always_comb begin
-    logic continues;
-
-    for (int c = 0; c < Comparators; c++) begin
-      if (c + 1 < Comparators) begin
-        continues = at_or_above[c+1] && select_lane_q[c+1] == select_lane_q[c];
-      end else begin
-        continues = 1'b0;
-      end
-      boundary[c] = at_or_above[c] && !continues;
-    end
-  end
-
-  // Gather each lane's bin as a wide OR, since a lane has at most one boundary
-  always_comb begin
-    for (int l = 0; l < SlotFeatureLanes; l++) begin
-      for (int b = 0; b < BinWidth; b++) begin
-        lane_bin[l][b] = |(boundary & lane_match[l] & bin_bits[b]);
-      end
-    end
-  end
-
-  // Return each lane's bin to its feature
-  logic [CFG.features-1:0][BinWidth-1:0] bin_d;
-
-  always_comb begin
-    for (int f = 0; f < CFG.features; f++) begin
-      bin_d[f] = map_present_q[f] ? lane_bin[map_lane_q[f]] : '0;
-    end
-  end
-
-  logic [CFG.features-1:0]               bin_present_q;
-  logic [CFG.features-1:0][BinWidth-1:0] bin_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bin_present_q <= '0;
-      bin_q <= '0;
-      slot_o <= '0;
-    end else begin
-      bin_present_q <= map_present_q;
-      bin_q <= bin_d;
-      slot_o <= slot_i;
-    end
-  end
-
-  always_comb begin
-    for (int f = 0; f < CFG.features; f++) begin
-      bin_o[f].present = bin_present_q[f];
-      bin_o[f].bin = bin_q[f];
-    end
-  end
-
-  // ------------------------------------------------------------------
   // Assertions
 
   // A lane's run has at most one boundary when its thresholds ascend
-  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_lane_check
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(boundary & lane_match[l]))
-    else $error("lane %0d has more than one run boundary", l);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) lane_multiple == '0)
+  else $error("lanes %h have more than one run boundary", lane_multiple);
 
-  for (genvar f = 0; f < CFG.features; f++) begin : g_bin_check
+  for (genvar f = 0; f < Features; f++) begin : g_bin_check
     assert property (@(posedge clk) disable iff (!rst_n) !bin_present_q[f] |-> bin_q[f] == '0)
     else $error("bin of missing feature %0d is not zero", f);
 
@@ -305,18 +401,10 @@ module kw_binner
   end
 
   // A boundary at rank 31 would need a bin of 32
-  assert property (@(posedge clk) disable iff (!rst_n) (boundary & rank_last) == '0)
-  else $error("bin out of range at comparators %h", boundary & rank_last);
+  assert property (@(posedge clk) disable iff (!rst_n) rank_overflow == '0)
+  else $error("bin out of range at comparators %h", rank_overflow);
 
   // A selected comparator reads a lane that carries a value
-  logic [Comparators-1:0] select_empty;
-
-  always_comb begin
-    for (int c = 0; c < Comparators; c++) begin
-      select_empty[c] = select_present_q[c] && !lane_valid_in[select_lane_q[c]];
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n) select_empty == '0)
   else $error("comparators %h select an empty lane", select_empty);
 

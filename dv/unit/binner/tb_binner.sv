@@ -6,7 +6,9 @@ module tb_binner;
   // Class members read through handles and int loop indices look unused to the lint
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam kw_cfg_t CFG = KW_CFG;
+  // The layout build's pool of 256 comparators keeps the build short. The top-level tests run the
+  // shipped pool of 1,024.
+  localparam kw_cfg_t CFG = KW_CFG_PNR;
   `include "kw_types.svh"
 
   localparam int Features = CFG.features;
@@ -281,9 +283,13 @@ module tb_binner;
       pool_threshold[copy][c] = random_threshold();
     end
 
-    // Choose run lengths
-    for (int f = 0; f < Features; f++) begin
-      order[f] = f;
+    // Choose run lengths, in random order until the pool is used up
+    for (int f = 0; f < Features; f++) order[f] = f;
+    order.shuffle();
+    used = 0;
+    for (int i = 0; i < Features; i++) begin
+      int f;
+      f = order[i];
       case (layout)
         LayoutFull:  lengths[f] = MaxRun;
         LayoutEqual: lengths[f] = random_range(0, MaxRun);
@@ -298,13 +304,11 @@ module tb_binner;
           endcase
         end
       endcase
+      if (used + lengths[f] > Comparators) lengths[f] = 0;
+      used += lengths[f];
     end
-    order.shuffle();
 
     // Spread the spare entries over the gaps
-    used = 0;
-    for (int f = 0; f < Features; f++) used += lengths[f];
-    if (used > Comparators) $fatal(1, "pool layout does not fit");
     spare = Comparators - used;
     for (int g = 0; g <= Features; g++) gaps[g] = 0;
     while (spare > 0) begin
@@ -314,9 +318,23 @@ module tb_binner;
       spare--;
     end
     if (layout == LayoutEnds || layout == LayoutFull) begin
-      gaps[Features-1] += gaps[0] + gaps[Features];
-      gaps[0] = 0;
-      gaps[Features] = 0;
+      int first;
+      int last;
+      first = Features;
+      last  = 0;
+      for (int i = 0; i < Features; i++) begin
+        if (lengths[order[i]] > 0) begin
+          if (first == Features) first = i;
+          last = i;
+        end
+      end
+      // Move the gaps before the first run and after the last one in front of the last run
+      for (int g = 0; g <= Features; g++) begin
+        if (last > first && g != last && (g <= first || g > last)) begin
+          gaps[last] += gaps[g];
+          gaps[g] = 0;
+        end
+      end
     end
 
     // Place runs with ascending thresholds

@@ -193,6 +193,22 @@ feature lanes from the E2 selects, so the allocation is registered at E3 togethe
 sixteen feature lanes. ``kw_binner`` uses it to register each comparator's lane select at E5. Bins
 leave ``kw_binner`` per feature (``fbin_bus_t``), so ``kw_node`` selects with a static feature index.
 
+Comparator pool
+---------------
+
+Each comparator of ``kw_binner`` holds its pool entry in both copies. At E4 it takes the map entry
+of its own feature from the copy named by the slot and registers at E5 whether the feature is
+present and which lane carries it. From E5 to E6 it selects that lane's value and compares it with
+its threshold. A comparator at or below the value ends its run when the next comparator is above
+the value or reads another lane, and it then offers its rank plus one as the bin of its lane. A
+lane carries one feature, and the ARM checks allow one ascending run per feature, so a lane has at
+most one such boundary. The bins of the sixteen lanes are therefore gathered by a balanced OR tree
+over the pool, and each feature takes the bin of its lane at E6, or 0 when no threshold is at or
+below its value.
+
+A readback request selects the addressed group of four pool words with a mux tree on the group
+index, and the answer is registered in the next cycle like that of every other unit.
+
 Contexts
 --------
 

@@ -7,7 +7,8 @@ module tb_binner;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // The layout build's pool of 256 comparators keeps the build short. The top-level tests run the
-  // shipped pool of 1,024.
+  // shipped pool of 1,024. For the same reason every loop carries unroll_disable, because Verilator
+  // would otherwise unroll the checks of 32 features at each of their call sites.
   localparam kw_cfg_t CFG = KW_CFG_PNR;
   `include "kw_types.svh"
 
@@ -62,6 +63,7 @@ module tb_binner;
       no_model = 0;
       unknown_type = 0;
       overflow = 0;
+      /*verilator unroll_disable*/
       for (int k = 0; k < FieldLanes; k++) begin
         lane_valid[k] = 0;
         lane_desc[k] = 0;
@@ -70,6 +72,7 @@ module tb_binner;
         lane_value[k] = '0;
       end
       for (int w = 0; w < Words; w++) words[w] = '0;
+      /*verilator unroll_disable*/
       for (int f = 0; f < Features; f++) begin
         present[f]  = 0;
         lane_of[f]  = 0;
@@ -249,6 +252,7 @@ module tb_binner;
   endfunction
 
   function automatic void build_features(int copy, int setup);
+    /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       feat_enable[copy][f] = ($urandom_range(0, 9) != 0);
       feat_desc[copy][f]   = ($urandom_range(0, 3) == 0) ? random_range(0, 15) : random_range(0, 7);
@@ -276,6 +280,7 @@ module tb_binner;
     int values[$];
 
     // Start from junk in every invalid entry
+    /*verilator unroll_disable*/
     for (int c = 0; c < Comparators; c++) begin
       pool_valid[copy][c] = 0;
       pool_feature[copy][c] = random_range(0, Features - 1);
@@ -287,6 +292,7 @@ module tb_binner;
     for (int f = 0; f < Features; f++) order[f] = f;
     order.shuffle();
     used = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < Features; i++) begin
       int f;
       f = order[i];
@@ -322,6 +328,7 @@ module tb_binner;
       int last;
       first = Features;
       last  = 0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < Features; i++) begin
         if (lengths[order[i]] > 0) begin
           if (first == Features) first = i;
@@ -329,6 +336,7 @@ module tb_binner;
         end
       end
       // Move the gaps before the first run and after the last one in front of the last run
+      /*verilator unroll_disable*/
       for (int g = 0; g <= Features; g++) begin
         if (last > first && g != last && (g <= first || g > last)) begin
           gaps[last] += gaps[g];
@@ -339,6 +347,7 @@ module tb_binner;
 
     // Place runs with ascending thresholds
     position = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < Features; i++) begin
       int f;
       f = order[i];
@@ -346,6 +355,7 @@ module tb_binner;
       run_first[copy][f]  = position;
       run_length[copy][f] = lengths[f];
       values.delete();
+      /*verilator unroll_disable*/
       for (int r = 0; r < lengths[f]; r++) begin
         if (layout == LayoutEqual) begin
           values.push_back((r == 0 || $urandom_range(0, 3) != 0) ? random_range(-3, 3
@@ -357,6 +367,7 @@ module tb_binner;
         end
       end
       values.sort();
+      /*verilator unroll_disable*/
       for (int r = 0; r < lengths[f]; r++) begin
         pool_valid[copy][position+r] = 1;
         pool_feature[copy][position+r] = f;
@@ -369,6 +380,7 @@ module tb_binner;
 
   // Queue the whole image of one copy
   function automatic void queue_copy(int copy);
+    /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       write_copy.push_back(copy);
       write_address.push_back(ImageFeatureBase + 2 * f);
@@ -377,6 +389,7 @@ module tb_binner;
       write_address.push_back(ImageFeatureBase + 2 * f + 1);
       write_data.push_back(feat_offset[copy][f]);
     end
+    /*verilator unroll_disable*/
     for (int c = 0; c < Comparators; c++) begin
       write_copy.push_back(copy);
       write_address.push_back(ImagePoolBase + c);
@@ -391,6 +404,7 @@ module tb_binner;
   function automatic int expected_bin(int copy, int f, int value);
     int count;
     count = 0;
+    /*verilator unroll_disable*/
     for (int c = 0; c < Comparators; c++) begin
       if (pool_valid[copy][c] && pool_feature[copy][c] == f && pool_threshold[copy][c] <= value) begin
         count++;
@@ -425,9 +439,12 @@ module tb_binner;
     copy = int'(t.context_id);
     t.overflow = 0;
     if (!t.valid || t.no_model) return;
+    /*verilator unroll_disable*/
     for (int h = 0; h < 2; h++) begin
       granted = 0;
+      /*verilator unroll_disable*/
       for (int f = 0; f < Features; f++) begin
+        /*verilator unroll_disable*/
         for (int k = 0; k < HalfFieldLanes; k++) begin
           int lane;
           lane = h * HalfFieldLanes + k;
@@ -459,6 +476,7 @@ module tb_binner;
 
     copy   = int'(t.context_id);
     target = -1;
+    /*verilator unroll_disable*/
     for (int f = Features - 1; f >= 0; f--) begin
       if (lane_feeds_feature(t, lane, f)) target = f;
     end
@@ -476,6 +494,7 @@ module tb_binner;
     end
 
     // Aim the first feature of the lane at one of its thresholds
+    /*verilator unroll_disable*/
     for (int r = 0; r < run_length[copy][target]; r++) begin
       thresholds.push_back(pool_threshold[copy][run_first[copy][target]+r]);
     end
@@ -510,6 +529,7 @@ module tb_binner;
     endcase
     t.no_model = t.valid && ($urandom_range(0, 31) == 0);
     t.unknown_type = t.valid && !t.no_model && ($urandom_range(0, 31) == 0);
+    /*verilator unroll_disable*/
     for (int w = 0; w < Words; w++) begin
       t.words[w] = ($urandom_range(0, 2) == 0) ?
           64'($signed(random_range(-50000, 50000))) : {$urandom, $urandom};
@@ -518,12 +538,14 @@ module tb_binner;
     // Distinct descriptors over the slot, garbage in empty lanes
     for (int d = 0; d < 16; d++) descs[d] = d;
     descs.shuffle();
+    /*verilator unroll_disable*/
     for (int k = 0; k < FieldLanes; k++) begin
       t.lane_desc[k] = descs[k];
       t.lane_valid[k] = t.valid && !t.unknown_type && ($urandom_range(0, 4) != 0);
       t.lane_feeds[k] = ($urandom_range(0, 7) != 0);
       t.lane_after_key[k] = ($urandom_range(0, 3) != 0);
     end
+    /*verilator unroll_disable*/
     for (int k = 0; k < FieldLanes; k++) begin
       t.lane_value[k] = field_for(t, k);
     end
@@ -547,6 +569,7 @@ module tb_binner;
       slot_early.no_model = early.no_model;
       slot_early.unknown_type = early.unknown_type;
       slot_early.message_sequence = SequenceWidth'(early.id);
+      /*verilator unroll_disable*/
       for (int k = 0; k < FieldLanes; k++) begin
         select[k].valid = early.lane_valid[k];
         select[k].desc = DescIndexWidth'(early.lane_desc[k]);
@@ -556,6 +579,7 @@ module tb_binner;
     end
 
     if (field_txn != null) begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < FieldLanes; k++) begin
         fields[k].select.valid = field_txn.lane_valid[k];
         fields[k].select.desc = DescIndexWidth'(field_txn.lane_desc[k]);
@@ -595,6 +619,7 @@ module tb_binner;
   endtask
 
   task automatic check_map(slot_txn t);
+    /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       bit present;
       present = (t != null) && t.present[f];
@@ -622,11 +647,13 @@ module tb_binner;
     bit valid  [FeatureLanes];
     int feature[FeatureLanes];
 
+    /*verilator unroll_disable*/
     for (int l = 0; l < FeatureLanes; l++) begin
       valid[l]   = 0;
       feature[l] = 0;
     end
     if (t != null) begin
+      /*verilator unroll_disable*/
       for (int f = 0; f < Features; f++) begin
         if (t.present[f]) begin
           valid[t.lane_of[f]]   = 1;
@@ -641,6 +668,7 @@ module tb_binner;
       fail($sformatf("feature slot %0d, expected %0d", slot_feature.message_sequence, t.id));
     end
 
+    /*verilator unroll_disable*/
     for (int l = 0; l < FeatureLanes; l++) begin
       if (feature_lanes[l].valid != valid[l]) begin
         fail($sformatf("lane %0d valid %0b, expected %0b", l, feature_lanes[l].valid, valid[l]));
@@ -669,6 +697,7 @@ module tb_binner;
       fail($sformatf("binner slot %0d, expected %0d", slot_binner.message_sequence, t.id));
     end
 
+    /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       bit present;
       present = (t != null) && t.present[f];
@@ -712,6 +741,7 @@ module tb_binner;
         end
         if (length > 0 && first == 0) cover_low_end++;
         if (length > 0 && first + length == Comparators) cover_high_end++;
+        /*verilator unroll_disable*/
         for (int r = 0; r < length; r++) begin
           if (pool_threshold[copy][first+r] == value) begin
             cover_equal++;
@@ -738,22 +768,23 @@ module tb_binner;
     drive(pipe[0], pipe[1], pipe[2]);
   endtask
 
-  task automatic drain();
-    for (int s = 0; s < Depth + 1; s++) step(null);
-  endtask
-
-  task automatic flush_writes();
-    while (write_copy.size() > 0) step(null);
-    drain();
-  endtask
-
-  task automatic run_slots(int count, int context_mask);
-    for (int i = 0; i < count; i++) begin
+  // Step with fresh slots (or empty ones for a negative mask) count times, or until the shadow
+  // writes are out for a negative count, then drain the pipeline if asked to
+  task automatic advance(int count, int context_mask, bit drain);
+    int done;
+    int empty;
+    done  = 0;
+    empty = drain ? Depth + 1 : 0;
+    while ((count < 0) ? write_copy.size() > 0 : done < count) begin
       // Idle gaps now and then
-      if ($urandom_range(0, 9) == 0) step(null);
-      else step(make_slot(context_mask));
+      if (context_mask >= 0 && $urandom_range(0, 9) != 0) step(make_slot(context_mask));
+      else step(null);
+      done++;
     end
-    drain();
+    while (empty > 0) begin
+      step(null);
+      empty--;
+    end
   endtask
 
   // Read back both copies and check every owned word and a few foreign ones
@@ -773,7 +804,9 @@ module tb_binner;
     addresses.push_back(ImageWords - 4);
 
     checked = 0;
+    /*verilator unroll_disable*/
     for (int copy = 0; copy < 2; copy++) begin
+      /*verilator unroll_disable*/
       foreach (addresses[i]) begin
         @(negedge clk);
         readback.valid = 1'b1;
@@ -781,6 +814,7 @@ module tb_binner;
         readback.address = ImageAddrWidth'(addresses[i]);
         @(negedge clk);
         readback = '0;
+        /*verilator unroll_disable*/
         for (int k = 0; k < 4; k++) begin
           int unsigned address;
           address = addresses[i] + k;
@@ -826,17 +860,17 @@ module tb_binner;
     queue_copy(copy);
   endtask
 
-  task automatic report(string name);
-    $display("%s: %0d slots, %0d feature_bins checked, %0d errors", name, slots_checked,
+  task automatic report(int number);
+    $display("phase %0d: %0d slots, %0d feature_bins checked, %0d errors", number, slots_checked,
              bins_checked, errors);
   endtask
 
   // ------------------------------------------------------------------
   // Reset in mid-traffic
 
+  // Runs after traffic that was not drained
   task automatic reset_in_traffic();
     slot_txn t;
-    for (int i = 0; i < 20; i++) step(make_slot(0));
     @(negedge clk);
     rst_n = 1'b0;
     for (int s = 0; s < Depth; s++) pipe[s] = null;
@@ -846,9 +880,11 @@ module tb_binner;
         readback_feature != '0 || readback_binner != '0) begin
       fail("outputs not cleared by reset");
     end
+    /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       if (feature_map[f].present || feature_bins[f].present) fail("feature present during reset");
     end
+    /*verilator unroll_disable*/
     for (int l = 0; l < FeatureLanes; l++) begin
       if (feature_lanes[l].valid) fail("lane valid during reset");
     end
@@ -859,11 +895,54 @@ module tb_binner;
     t = make_slot(0);
     pipe[0] = t;
     drive(pipe[0], null, null);
-    run_slots(200, 0);
   endtask
 
   // ------------------------------------------------------------------
   // Test sequence
+
+  localparam int ActionPhase = 0;
+  localparam int ActionLoad = 1;
+  localparam int ActionFlush = 2;
+  localparam int ActionReadback = 3;
+  localparam int ActionRun = 4;
+  localparam int ActionTraffic = 5;
+  localparam int ActionReset = 6;
+  localparam int ActionReport = 7;
+
+  typedef struct {
+    int    action;
+    int    first;
+    int    second;
+    int    third;
+    string text;
+  } command_t;
+
+  command_t script[$];
+
+  function automatic void command(int action, int first = 0, int second = 0, int third = 0);
+    command_t entry;
+    entry.action = action;
+    entry.first  = first;
+    entry.second = second;
+    entry.third  = third;
+    entry.text   = "";
+    script.push_back(entry);
+  endfunction
+
+  function automatic void phase(int number, string text);
+    command_t entry;
+    entry.action = ActionPhase;
+    entry.first  = number;
+    entry.second = 0;
+    entry.third  = 0;
+    entry.text   = text;
+    script.push_back(entry);
+  endfunction
+
+  function automatic void load_both(int setup_0, int layout_0, int setup_1, int layout_1);
+    command(ActionLoad, 0, setup_0, layout_0);
+    command(ActionLoad, 1, setup_1, layout_1);
+  endfunction
 
   initial begin
     next_id = 0;
@@ -877,60 +956,66 @@ module tb_binner;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    $display("phase 1: plain features, random pools");
-    load(0, SetupPlain, LayoutRandom);
-    load(1, SetupPlain, LayoutRandom);
-    flush_writes();
-    check_readback();
-    run_slots(3000, 0);
-    report("phase 1");
-
-    $display("phase 2: pools at both ends of the comparators");
-    load(0, SetupPlain, LayoutEnds);
-    load(1, SetupPlain, LayoutEnds);
-    flush_writes();
-    check_readback();
-    run_slots(3000, 0);
-    report("phase 2");
-
-    $display("phase 3: full runs, random features");
-    load(0, SetupRandom, LayoutFull);
-    load(1, SetupPlain, LayoutFull);
-    flush_writes();
-    check_readback();
-    run_slots(3000, 0);
-    report("phase 3");
-
-    $display("phase 4: equal thresholds");
-    load(0, SetupPlain, LayoutEqual);
-    load(1, SetupRandom, LayoutEqual);
-    flush_writes();
-    check_readback();
-    run_slots(3000, 0);
-    report("phase 4");
-
-    $display("phase 5: copy 1 rewritten under traffic on copy 0");
-    load(1, SetupRandom, LayoutRandom);
-    run_slots(2500, 1);
-    flush_writes();
-    check_readback();
-    run_slots(2000, 0);
-    report("phase 5");
-
-    $display("phase 6: random features and pools");
+    // Write the sequence as a script, so that each task has one call site and the build stays small
+    phase(1, "plain features, random pools");
+    load_both(SetupPlain, LayoutRandom, SetupPlain, LayoutRandom);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 3000, 0);
+    phase(2, "pools at both ends of the comparators");
+    load_both(SetupPlain, LayoutEnds, SetupPlain, LayoutEnds);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 3000, 0);
+    phase(3, "full runs, random features");
+    load_both(SetupRandom, LayoutFull, SetupPlain, LayoutFull);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 3000, 0);
+    phase(4, "equal thresholds");
+    load_both(SetupPlain, LayoutEqual, SetupRandom, LayoutEqual);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 3000, 0);
+    phase(5, "copy 1 rewritten under traffic on copy 0");
+    command(ActionLoad, 1, SetupRandom, LayoutRandom);
+    command(ActionRun, 2500, 1);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 2000, 0);
+    phase(6, "random features and pools");
+    /*verilator unroll_disable*/
     for (int round = 0; round < 4; round++) begin
-      load(0, SetupRandom, (round % 2 == 0) ? LayoutRandom : LayoutEnds);
-      load(1, SetupRandom, LayoutRandom);
-      flush_writes();
-      run_slots(2000, 0);
+      load_both(SetupRandom, (round % 2 == 0) ? LayoutRandom : LayoutEnds, SetupRandom,
+                LayoutRandom);
+      command(ActionFlush);
+      command(ActionRun, 2000, 0);
     end
-    check_readback();
-    report("phase 6");
+    command(ActionReadback);
+    phase(7, "reset in mid-traffic");
+    command(ActionTraffic, 20, 0);
+    command(ActionReset);
+    command(ActionRun, 200, 0);
+    command(ActionReadback);
+    command(ActionReport, 7);
 
-    $display("phase 7: reset in mid-traffic");
-    reset_in_traffic();
-    check_readback();
-    report("phase 7");
+    /*verilator unroll_disable*/
+    foreach (script[i]) begin
+      case (script[i].action)
+        ActionPhase: begin
+          if (script[i].first > 1) report(script[i].first - 1);
+          $display("phase %0d: %s", script[i].first, script[i].text);
+        end
+        ActionLoad: load(script[i].first, script[i].second, script[i].third);
+        ActionFlush: advance(-1, -1, 1'b1);
+        ActionReadback: check_readback();
+        ActionRun: advance(script[i].first, script[i].second, 1'b1);
+        ActionTraffic: advance(script[i].first, script[i].second, 1'b0);
+        ActionReset: reset_in_traffic();
+        ActionReport: report(script[i].first);
+        default: $fatal(1, "unknown script action %0d", script[i].action);
+      endcase
+    end
 
     // Every case of interest must have been seen
     $display("coverage: equal %0d, one below %0d, equal thresholds %0d, empty run %0d",
@@ -947,6 +1032,7 @@ module tb_binner;
         cover_saturate_high == 0 || cover_saturate_low == 0 || cover_state == 0) begin
       $fatal(1, "coverage incomplete");
     end
+    /*verilator unroll_disable*/
     for (int l = 0; l < FeatureLanes; l++) begin
       if (cover_lane[l] == 0) $fatal(1, "feature lane %0d never carried a bin", l);
     end

@@ -235,7 +235,12 @@ module kw_binner
 
     assign boundary = at_or_above && !continues;
     assign bin = BinWidth'(rank) + 1'b1;
-    assign lane_hit = boundary ? Lanes'(1) << select_lane : '0;
+
+    // Decode the lane with one compare per lane, because a variable shift would be offered to
+    // resource sharing in synthesis, which then runs for a long time
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      assign lane_hit[l] = boundary && select_lane == LaneWidth'(l);
+    end
 
     // Place the bin in the plane bit of its lane
     for (genvar b = 0; b < BinWidth; b++) begin : g_bin_bit

@@ -406,7 +406,8 @@ module tb_binner;
     count = 0;
     /*verilator unroll_disable*/
     for (int c = 0; c < Comparators; c++) begin
-      if (pool_valid[copy][c] && pool_feature[copy][c] == f && pool_threshold[copy][c] <= value) begin
+      if (pool_valid[copy][c] && pool_feature[copy][c] == f &&
+          pool_threshold[copy][c] <= value) begin
         count++;
       end
     end

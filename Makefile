@@ -36,6 +36,12 @@ c_sources = $(filter-out $(shell cat $(1) 2>/dev/null),$(wildcard $(dir $(1))*.c
 # 15 minutes; run it there with ELAB_BUILD=KW_CFG.
 ELAB_BUILD ?= KW_CFG_PNR
 
+# Coverage build, at a reduced size so that every test fits the time of a CI run
+COV_BUILD ?= KW_CFG_SMALL
+COV_DIR := $(BUILD_DIR)/coverage
+COV_BIN := $(COV_DIR)/sim/Vtb_top
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+
 # Synthesis and layout
 UNIT ?=
 export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feature kw_binner kw_node \
@@ -43,7 +49,7 @@ export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feat
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 
-.PHONY: help ci lint elab test targets sim formal synth synth-unit pnr clean
+.PHONY: help ci lint elab test targets sim coverage formal synth synth-unit pnr clean
 
 help:
 	@echo "make ci                  lint, elab and test, as CI runs them"
@@ -52,6 +58,7 @@ help:
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
 	@echo "make targets             the four targets at full length on the shipped build (not in CI)"
+	@echo "make coverage            line, branch and cover-point coverage of every test at $(COV_BUILD)"
 	@echo "make formal              SymbiYosys proofs at the proof build"
 	@echo "make synth               ASAP7 synthesis of the full design and a timing report"
 	@echo "make synth-unit UNIT=u   the same for one unit"
@@ -108,6 +115,24 @@ test:
 targets:
 	@$(PYTHON) scripts/run_tests.py --list dv/tests/targets.txt --report --build-dir $(BUILD_DIR) \
 		--sim-bin $(SIM_BIN) --jobs $(NPROC) --timeout 14400
+
+# Line, branch and user coverage of the top-level tests
+$(COV_BIN): $(RTL_DEPS) $(TB_DEPS)
+	@mkdir -p $(@D)
+	@echo "coverage: building tb_top at $(COV_BUILD) with line and user coverage, log in $(@D)/build.log"
+	@start=$$(date +%s); \
+	if verilator $(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user +define+KW_BUILD=$(COV_BUILD) \
+		--top-module tb_top -Mdir $(@D) -o Vtb_top \
+		$(WAIVERS) -f $(FILE_LIST) -f $(TB_LIST) $(call c_sources,$(TB_LIST)) >$(@D)/build.log 2>&1; then \
+		echo "coverage: built in $$(( $$(date +%s) - start )) s"; \
+	else \
+		grep -E '^%Error|error:' $(@D)/build.log | head -20; \
+		echo "coverage: build FAILED after $$(( $$(date +%s) - start )) s"; exit 1; \
+	fi
+
+coverage: $(COV_BIN)
+	@$(PYTHON) scripts/coverage.py --build-dir $(COV_DIR) --sim-bin $(COV_BIN) --jobs $(NPROC) \
+		--exclusions $(COV_EXCLUSIONS) --build-name $(COV_BUILD)
 
 # Proofs at the proof build, three solver runs at a time
 FORMAL_JOBS ?= 3

@@ -2,6 +2,7 @@
 
 package kw_tb_pkg;
   import kw_pkg::*;
+  import kw_cover_pkg::*;
 
 `ifndef KW_BUILD
 `define KW_BUILD KW_CFG
@@ -749,6 +750,7 @@ package kw_tb_pkg;
         cam_key[wr.index] = wr.key;
         cam_valid[wr.index] = wr.valid;
         if (wr.clear) for (int w = 0; w < StateWords; w++) state[wr.index][w] = 0;
+        cover_commit(wr.clear);
       end else begin
         act_buy[wr.index] = wr.buy;
         act_sell[wr.index] = wr.sell;
@@ -943,10 +945,13 @@ package kw_tb_pkg;
         foreach (frame_records[i]) begin
           if (frame_records[i].due >= e_edge + 4) begin
             count[CNT_DROP_FCS]++;
+            cover_outcome(OUTCOME_FCS);
           end else begin
             early.push_back(frame_records[i]);
           end
         end
+        cover_errored_frame(early.size(), frame_records.size() - early.size(),
+                            early.size() > 0 ? int'(29'(early[$].rec[63:35] - early[0].rec[63:35])) + 1 : 0);
         frame_records = early;
         if (early.size() > 0) begin
           kw_expect r = new();
@@ -964,6 +969,8 @@ package kw_tb_pkg;
         kw_expect r = frame_records[i];
         if (r.rec[1:0] == KIND_DECISION) count[CNT_DEC_PASS+r.rec[4:3]]++;
         if (r.rec[1:0] == KIND_FLAGGED) count[CNT_FLAGGED_PASS]++;
+        if (r.rec[1:0] == KIND_DECISION) cover_outcome(OUTCOME_DECISION);
+        if (r.rec[1:0] == KIND_FLAGGED) cover_outcome(OUTCOME_FLAGGED);
         expected.push_back(r);
       end
     endfunction
@@ -988,6 +995,8 @@ package kw_tb_pkg;
       acc.rec[63:35] = 29'(s);
       accepted.push_back(acc);
       sp = context_for(s);
+      cover_start(base, fr.global_cfg.type_offset);
+      cover_context(fr.number, sp == null ? -1 : int'(sp.ctx));
       if (sp == null) begin
         drop(fr, CNT_DROP_NO_MODEL, end_edge, frame_records);
         return;
@@ -1000,6 +1009,7 @@ package kw_tb_pkg;
         drop(fr, CNT_DROP_UNKNOWN, end_edge, frame_records);
         return;
       end
+      cover_truncation(present < m, present > c.desc_off[t][c.type_trig[t]] + c.desc_len[t][c.type_trig[t]] - 1);
       evaluate(fr, b, base, present, s, sp.ctx, c, t, end_edge, frame_records);
     endfunction
 
@@ -1008,6 +1018,12 @@ package kw_tb_pkg;
       if (fr.data.fcs && fr.beats_sent == fr.beats() && outcome_edge + Latency >= fr.beat_edge[fr.beats_sent-1] + 4)
         count[CNT_DROP_FCS]++;
       else count[counter]++;
+      case (counter)
+        CNT_DROP_NO_MODEL: cover_outcome(OUTCOME_NO_MODEL);
+        CNT_DROP_UNKNOWN: cover_outcome(OUTCOME_UNKNOWN_TYPE);
+        CNT_DROP_NO_KEY: cover_outcome(OUTCOME_NO_KEY);
+        default: cover_outcome(OUTCOME_CAM_MISS);
+      endcase
     endfunction
 
     static function bit [64:0] field_value(byte unsigned b[], int unsigned at, int unsigned len, bit be, bit sgn);
@@ -1041,6 +1057,7 @@ package kw_tb_pkg;
       int buy;
       int sell;
       int score;
+      bit discard;
       kw_expect r;
 
       // Field lanes
@@ -1092,6 +1109,12 @@ package kw_tb_pkg;
 
       // Outcome beat
       outcome_edge = trig_ok ? fr.beat_edge[beat_of[trig_d]] : end_edge;
+      begin
+        int first_beat = -1;
+        for (int d = 0; d < Descs; d++)
+          if (delivered[d] && (first_beat < 0 || int'(beat_of[d]) < first_beat)) first_beat = beat_of[d];
+        cover_beats(fr.number, first_beat, trig_ok ? int'(beat_of[trig_d]) : -1);
+      end
       if (!key_ok) begin
         drop(fr, CNT_DROP_NO_KEY, end_edge, frame_records);
         return;
@@ -1117,6 +1140,7 @@ package kw_tb_pkg;
         if (x > 67'sd32767) feat_value[f] = 32767;
         else if (x < -67'sd32768) feat_value[f] = -32768;
         else feat_value[f] = int'(x);
+        cover_feature(x > 67'sd32767 ? 1 : x < -67'sd32768 ? -1 : 0);
         bin[f] = 0;
         foreach (c.thresholds[f][j]) if (c.thresholds[f][j] <= feat_value[f]) bin[f]++;
       end
@@ -1126,15 +1150,19 @@ package kw_tb_pkg;
         for (int step = 0; step < Cfg.depth; step++) begin
           int unsigned f = c.node_feat[tr][n];
           bit right = feat_present[f] ? (bin[f] > c.node_rank[tr][n]) : c.node_right[tr][n];
+          cover_node(feat_present[f], right);
           n = 2 * n + 1 + int'(right);
         end
         score += c.leaf[tr][n-TreeNodes];
       end
+      cover_score(score > (1 << 21) - 1 ? 1 : score < -(1 << 21) ? -1 : 0);
       if (score > (1 << 21) - 1) score = (1 << 21) - 1;
       if (score < -(1 << 21)) score = -(1 << 21);
 
       // State update at message end
-      if (!update_discarded(inst, k_edge, end_edge)) begin
+      discard = update_discarded(inst, k_edge, end_edge);
+      cover_update(inst, k_edge, end_edge, discard);
+      if (!discard) begin
         bit [63:0] next[StateWords];
         for (int w = 0; w < StateWords; w++) begin
           int unsigned op = c.upd_op[t][w];

@@ -3,6 +3,7 @@
 module tb_top;
   import kw_pkg::*;
   import kw_tb_pkg::*;
+  import kw_cover_pkg::*;
 
   // Ports of the block
   logic                      clk;
@@ -392,6 +393,7 @@ module tb_top;
     if (arm_req.resp != 2'b00) fail("CTX_ARM refused in state IDLE");
     wait_state_not(CTX_SCANNING, status);
     reg_read(REG_CTX_CRC_SEEN, 0, seen);
+    cover_arm(status[5] ? int'(status[11:8]) : 0);
     if (seen != copy_img[shadow].crc()) fail($sformatf("CTX_CRC_SEEN 0x%08h, image CRC 0x%08h", seen, copy_img[shadow].crc()));
     if (expect_code != 0) begin
       arm_failures++;
@@ -509,6 +511,8 @@ module tb_top;
     if (model.errors.size() > 0) fail({"model: ", model.errors[0]});
     board.compare(model.expected, monitor.dec);
     board.compare_log(monitor.dec, monitor.log, Cfg.log_depth);
+    cover_log(board.log_dropped);
+    foreach (monitor.dec[i]) cover_record(monitor.dec[i].rec);
     expect_count = model.count;
     expect_count[CNT_SWAPS] = swap_count;
     expect_count[CNT_LOG_DROPS] = board.log_dropped;

@@ -1,0 +1,325 @@
+// Test plan cover points
+
+package kw_cover_pkg;
+
+  // Outcome kinds in order of precedence
+  typedef enum int {
+    OUTCOME_FCS,
+    OUTCOME_NO_MODEL,
+    OUTCOME_UNKNOWN_TYPE,
+    OUTCOME_NO_KEY,
+    OUTCOME_CAM_MISS,
+    OUTCOME_FLAGGED,
+    OUTCOME_DECISION
+  } kw_outcome_e;
+
+  class kw_cover;
+    // Sampled values
+    int alignment;
+    int type_offset;
+    int outcome;
+    bit shared_beat;
+    int spacing;
+    bit split_datagram;
+    bit truncated;
+    bit triggered;
+    int feature_range;
+    int score_range;
+    bit feature_present;
+    bit went_right;
+    bit update_discarded;
+    bit clear_state;
+    int early_records;
+    int suppressed;
+    bit drops_inside_span;
+    int log_dropped;
+    int arm_code;
+    int record_kind;
+    int record_action;
+    int record_context;
+
+    // Run history
+    int last_frame;
+    int last_trigger_beat;
+    int context_frame;
+    int context_last;
+    longint update_end[int];
+
+    covergroup cg_start;
+      cp_alignment: coverpoint alignment {bins byte_offset[] = {[0 : 15]};}
+      cp_type_offset: coverpoint type_offset {
+        bins zero = {0};
+        bins later = {[1 : 15]};
+      }
+      x_alignment_type_offset: cross cp_alignment, cp_type_offset;
+    endgroup
+
+    covergroup cg_outcome;
+      cp_outcome: coverpoint outcome {
+        bins fcs_suppressed = {OUTCOME_FCS};
+        bins no_model = {OUTCOME_NO_MODEL};
+        bins unknown_type = {OUTCOME_UNKNOWN_TYPE};
+        bins no_key = {OUTCOME_NO_KEY};
+        bins cam_miss = {OUTCOME_CAM_MISS};
+        bins flagged_pass = {OUTCOME_FLAGGED};
+        bins decision = {OUTCOME_DECISION};
+      }
+    endgroup
+
+    covergroup cg_shared_beat;
+      cp_shared_beat: coverpoint shared_beat {bins trigger_and_next_field = {1};}
+    endgroup
+
+    // Cycles from the earlier update's last beat to the later key beat
+    covergroup cg_same_instrument;
+      cp_spacing: coverpoint spacing {
+        bins cycles[] = {[0 : 8]};
+        bins longer = {[9 : $]};
+      }
+    endgroup
+
+    covergroup cg_swap_in_datagram;
+      cp_split: coverpoint split_datagram {bins both_contexts = {1};}
+    endgroup
+
+    covergroup cg_truncated;
+      cp_truncated: coverpoint truncated {
+        bins whole = {0};
+        bins cut = {1};
+      }
+      cp_triggered: coverpoint triggered {
+        bins no_trigger = {0};
+        bins trigger = {1};
+      }
+      x_truncated_triggered: cross cp_truncated, cp_triggered;
+    endgroup
+
+    covergroup cg_saturation;
+      cp_feature: coverpoint feature_range {
+        bins low = {-1};
+        bins in_range = {0};
+        bins high = {1};
+      }
+    endgroup
+
+    covergroup cg_score;
+      cp_score: coverpoint score_range {
+        bins low = {-1};
+        bins in_range = {0};
+        bins high = {1};
+      }
+    endgroup
+
+    covergroup cg_default_direction;
+      cp_present: coverpoint feature_present {
+        bins missing = {0};
+        bins present = {1};
+      }
+      cp_right: coverpoint went_right {
+        bins left = {0};
+        bins right = {1};
+      }
+      x_present_right: cross cp_present, cp_right;
+    endgroup
+
+    covergroup cg_cam_rewrite;
+      cp_discarded: coverpoint update_discarded {
+        bins kept = {0};
+        bins discarded = {1};
+      }
+    endgroup
+
+    covergroup cg_commit;
+      cp_clear: coverpoint clear_state {
+        bins keep_state = {0};
+        bins clear_state = {1};
+      }
+    endgroup
+
+    covergroup cg_retract;
+      cp_early: coverpoint early_records {
+        bins none = {0};
+        bins one = {1};
+        bins several = {[2 : $]};
+      }
+      cp_suppressed: coverpoint suppressed {
+        bins none = {0};
+        bins some = {[1 : $]};
+      }
+      cp_drops_inside: coverpoint drops_inside_span {bins drops_inside = {1};}
+    endgroup
+
+    covergroup cg_log;
+      cp_dropped: coverpoint log_dropped {
+        bins none = {0};
+        bins some = {[1 : $]};
+      }
+    endgroup
+
+    covergroup cg_arm;
+      cp_code: coverpoint arm_code {
+        bins success = {0};
+        bins crc = {1};
+        bins pool = {2};
+        bins type_rule = {3};
+      }
+    endgroup
+
+    covergroup cg_record;
+      cp_kind: coverpoint record_kind {
+        bins decision = {0};
+        bins flagged = {1};
+        bins retract = {2};
+      }
+      cp_action: coverpoint record_action {
+        bins pass = {0};
+        bins buy = {1};
+        bins sell = {2};
+      }
+      cp_context: coverpoint record_context {
+        bins context0 = {0};
+        bins context1 = {1};
+      }
+    endgroup
+
+    function new();
+      cg_start = new();
+      cg_outcome = new();
+      cg_shared_beat = new();
+      cg_same_instrument = new();
+      cg_swap_in_datagram = new();
+      cg_truncated = new();
+      cg_saturation = new();
+      cg_score = new();
+      cg_default_direction = new();
+      cg_cam_rewrite = new();
+      cg_commit = new();
+      cg_retract = new();
+      cg_log = new();
+      cg_arm = new();
+      cg_record = new();
+      last_frame = -1;
+      context_frame = -1;
+    endfunction
+  endclass
+
+  kw_cover cover_handle;
+
+  function automatic kw_cover cov();
+    if (cover_handle == null) cover_handle = new();
+    return cover_handle;
+  endfunction
+
+  // Model events
+
+  function automatic void cover_start(int unsigned start, int unsigned type_offset);
+    kw_cover c = cov();
+    c.alignment = int'(start % 16);
+    c.type_offset = int'(type_offset);
+    c.cg_start.sample();
+  endfunction
+
+  function automatic void cover_outcome(kw_outcome_e outcome);
+    kw_cover c = cov();
+    c.outcome = outcome;
+    c.cg_outcome.sample();
+  endfunction
+
+  // Context of each accepted message, -1 without a model
+  function automatic void cover_context(int frame, int context_id);
+    kw_cover c = cov();
+    if (c.context_frame == frame && c.context_last != context_id) begin
+      c.split_datagram = 1;
+      c.cg_swap_in_datagram.sample();
+    end
+    c.context_frame = frame;
+    c.context_last = context_id;
+  endfunction
+
+  // Beats are counted from the start of the frame, -1 when absent
+  function automatic void cover_beats(int frame, int first_field_beat, int trigger_beat);
+    kw_cover c = cov();
+    if (c.last_frame == frame && c.last_trigger_beat >= 0 && first_field_beat == c.last_trigger_beat) begin
+      c.shared_beat = 1;
+      c.cg_shared_beat.sample();
+    end
+    c.last_frame = frame;
+    c.last_trigger_beat = trigger_beat;
+  endfunction
+
+  function automatic void cover_truncation(bit truncated, bit triggered);
+    kw_cover c = cov();
+    c.truncated = truncated;
+    c.triggered = triggered;
+    c.cg_truncated.sample();
+  endfunction
+
+  function automatic void cover_feature(int range);
+    kw_cover c = cov();
+    c.feature_range = range;
+    c.cg_saturation.sample();
+  endfunction
+
+  function automatic void cover_score(int range);
+    kw_cover c = cov();
+    c.score_range = range;
+    c.cg_score.sample();
+  endfunction
+
+  function automatic void cover_node(bit present, bit right);
+    kw_cover c = cov();
+    c.feature_present = present;
+    c.went_right = right;
+    c.cg_default_direction.sample();
+  endfunction
+
+  // A state update of an instrument, with the edges of its key and last beats
+  function automatic void cover_update(int instrument, longint key_edge, longint end_edge, bit discarded);
+    kw_cover c = cov();
+    c.update_discarded = discarded;
+    c.cg_cam_rewrite.sample();
+    if (c.update_end.exists(instrument) && key_edge >= c.update_end[instrument]) begin
+      c.spacing = int'(key_edge - c.update_end[instrument]);
+      c.cg_same_instrument.sample();
+    end
+    if (!discarded) c.update_end[instrument] = end_edge;
+  endfunction
+
+  function automatic void cover_commit(bit clear);
+    kw_cover c = cov();
+    c.clear_state = clear;
+    c.cg_commit.sample();
+  endfunction
+
+  function automatic void cover_errored_frame(int early, int suppressed, int span);
+    kw_cover c = cov();
+    c.early_records = early;
+    c.suppressed = suppressed;
+    c.drops_inside_span = early > 0 && span > early;
+    c.cg_retract.sample();
+  endfunction
+
+  // Testbench events
+
+  function automatic void cover_log(int dropped);
+    kw_cover c = cov();
+    c.log_dropped = dropped;
+    c.cg_log.sample();
+  endfunction
+
+  function automatic void cover_arm(int code);
+    kw_cover c = cov();
+    c.arm_code = code;
+    c.cg_arm.sample();
+  endfunction
+
+  // Record fields on m_dec
+  function automatic void cover_record(bit [127:0] record);
+    kw_cover c = cov();
+    c.record_kind = int'(record[1:0]);
+    c.record_action = int'(record[4:3]);
+    c.record_context = int'(record[2]);
+    c.cg_record.sample();
+  endfunction
+
+endpackage

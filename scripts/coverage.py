@@ -1,0 +1,348 @@
+#!/usr/bin/env python3
+# Coverage run and report
+
+import argparse
+import concurrent.futures
+import fnmatch
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run_tests import GENERATOR, TEST_LIST, last_failure, read_test_list, run_logged  # noqa: E402
+
+SHORTEN = Path("dv/coverage/shorten.txt")
+TARGET = 90.0
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def read_shorten(path):
+    """Plusargs that replace those of the same name for the coverage run, per test."""
+    table = {}
+    if not path.exists():
+        return table
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 2 or not all(f.startswith("+") for f in fields[1:]):
+            raise ValueError(f"{path}:{number}: expected '<test> +PLUSARG...'")
+        table[fields[0]] = fields[1:]
+    return table
+
+
+def merge_plusargs(plusargs, overrides):
+    names = {arg.split("=", 1)[0] for arg in overrides}
+    return [arg for arg in plusargs if arg.split("=", 1)[0] not in names] + overrides
+
+
+def run_test(test, out_root, sim_bin, timeout):
+    name, seed = test["name"], test["seed"]
+    out = out_root / f"{name}_{seed}"
+    out.mkdir(parents=True, exist_ok=True)
+    data = out / "coverage.dat"
+    if data.exists():
+        data.unlink()
+
+    # Generate the feed and the frames
+    code, text = run_logged(
+        [sys.executable, str(GENERATOR), "--test", name, "--seed", str(seed), "--out", str(out), *test["plusargs"]],
+        out / "gen.log",
+        timeout,
+    )
+    if code != 0:
+        return False, f"generator exit {code}: {last_failure(text)}", None
+
+    # Simulate, with the coverage file in the run folder
+    command = [
+        str(sim_bin),
+        f"+TEST={name}",
+        f"+SEED={seed}",
+        f"+FEED={out / 'feed.txt'}",
+        f"+FRAMES={out / 'frames.txt'}",
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+        f"+verilator+coverage+file+{data}",
+        *test["plusargs"],
+    ]
+    (out / "command.txt").write_text(" ".join(command) + "\n")
+    code, text = run_logged(command, out / "sim.log", timeout)
+    passed = code == 0 and re.search(rf"^\s*TEST PASSED {re.escape(name)}\s*$", text, re.M)
+    reason = "" if passed else f"exit {code}: {last_failure(text)}"
+    return bool(passed), reason, data if data.exists() else None
+
+
+# Coverage data file: C '<\001key\002value...>' count
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def read_points(path):
+    points = []
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and line.startswith("#"):
+            continue
+        match = POINT.match(line)
+        if not match:
+            raise ValueError(f"{path}:{number}: unparsed line: {line[:80]}")
+        fields = {}
+        for item in match.group(1).split("\001")[1:]:
+            key, _, value = item.partition("\002")
+            fields[key] = value
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def point_lines(point):
+    """Source lines of a line or branch point, from its S field or else its line."""
+    lines = set()
+    for part in point.get("S", "").split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines or {int(point["l"])}
+
+
+def read_exclusions(path):
+    """Each line: file glob | line, branch or all | text:<regex> or after:<regex> | reason."""
+    rules = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 4 or fields[1] not in ("line", "branch", "all") or not fields[3]:
+            raise ValueError(f"{path}:{number}: expected 'file | line|branch|all | text:RE or after:RE | reason'")
+        kind, _, pattern = fields[2].partition(":")
+        if kind not in ("text", "after", "file"):
+            raise ValueError(f"{path}:{number}: the match must be text:RE, after:RE or file:")
+        rules.append(
+            {"where": f"{path}:{number}", "glob": fields[0], "points": fields[1], "kind": kind,
+             "regex": re.compile(pattern) if pattern else None, "reason": fields[3], "matched": 0}
+        )
+    return rules
+
+
+def source_text(path, cache):
+    if path not in cache:
+        cache[path] = Path(path).read_text(errors="replace").splitlines() if Path(path).exists() else None
+    return cache[path]
+
+
+def excluded_lines(rule, text):
+    """Line numbers that an 'after' rule covers: from each matching line to the next endmodule."""
+    lines = set()
+    inside = False
+    for number, line in enumerate(text, 1):
+        if not inside and rule["regex"].search(line):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.match(r"\s*endmodule\b", line):
+                inside = False
+    return lines
+
+
+def is_excluded(point, kind, rules, cache):
+    text = source_text(point["f"], cache)
+    for rule in rules:
+        if not fnmatch.fnmatch(point["f"], rule["glob"]) or rule["points"] not in (kind, "all"):
+            continue
+        hit = False
+        if rule["kind"] == "file":
+            hit = True
+        elif text is not None and rule["kind"] == "text":
+            line = int(point["l"])
+            hit = 0 < line <= len(text) and bool(rule["regex"].search(text[line - 1]))
+        elif text is not None and rule["kind"] == "after":
+            key = (id(rule), point["f"])
+            if key not in cache:
+                cache[key] = excluded_lines(rule, text)
+            hit = int(point["l"]) in cache[key]
+        if hit:
+            rule["matched"] += 1
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(points, rules, rtl_glob, out):
+    cache = {}
+    files = {}
+    excluded = 0
+    for point in points:
+        kind = point.get("t")
+        if kind not in ("line", "branch") or not fnmatch.fnmatch(point.get("f", ""), rtl_glob):
+            continue
+        if is_excluded(point, kind, rules, cache):
+            excluded += 1
+            continue
+        entry = files.setdefault(point["f"], {"lines": {}, "branches": [0, 0], "uncovered": []})
+        if kind == "line":
+            for line in point_lines(point):
+                entry["lines"][line] = max(entry["lines"].get(line, 0), point["count"])
+        else:
+            entry["branches"][1] += 1
+            entry["branches"][0] += point["count"] > 0
+        if point["count"] == 0:
+            entry["uncovered"].append(f"{point['f']}:{point['l']} {kind} {point.get('o', '')}")
+
+    rows = []
+    total = [0, 0, 0, 0]
+    for name in sorted(files):
+        entry = files[name]
+        lines_hit = sum(1 for count in entry["lines"].values() if count > 0)
+        lines_all = len(entry["lines"])
+        branch_hit, branch_all = entry["branches"]
+        total = [total[0] + lines_hit, total[1] + lines_all, total[2] + branch_hit, total[3] + branch_all]
+        rows.append(f"{name:40s} {lines_hit:5d}/{lines_all:<5d} {percent(lines_hit, lines_all):6.1f}%"
+                    f"   {branch_hit:5d}/{branch_all:<5d} {percent(branch_hit, branch_all):6.1f}%")
+    rows.append(f"{'total':40s} {total[0]:5d}/{total[1]:<5d} {percent(total[0], total[1]):6.1f}%"
+                f"   {total[2]:5d}/{total[3]:<5d} {percent(total[2], total[3]):6.1f}%")
+    (out / "uncovered.txt").write_text(
+        "\n".join(item for name in sorted(files) for item in files[name]["uncovered"]) + "\n")
+    return rows, total, excluded
+
+
+def user_bins(points):
+    groups = {}
+    for point in points:
+        if point.get("t") != "covergroup":
+            continue
+        name = point.get("h", point.get("page", "?"))
+        group = point.get("page", "?").split("/", 1)[-1]
+        groups.setdefault(group, []).append((name, point["count"]))
+    return groups
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every top-level test with coverage and report it.")
+    parser.add_argument("--build-dir", type=Path, required=True)
+    parser.add_argument("--sim-bin", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--exclusions", type=Path, required=True)
+    parser.add_argument("--build-name", default="KW_CFG_SMALL")
+    parser.add_argument("--rtl", default="rtl/*.sv", help="files that count, as a glob")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--report-only", action="store_true", help="report the merged data of the last run")
+    args = parser.parse_args()
+    start = time.monotonic()
+    failures = []
+
+    # Refuse to run without its inputs
+    for path in (TEST_LIST, GENERATOR, args.exclusions, args.sim_bin):
+        if not path.exists():
+            say(f"coverage: FAILED, {path} is missing")
+            return 1
+    try:
+        tests = read_test_list(TEST_LIST)
+        shorten = read_shorten(SHORTEN)
+        rules = read_exclusions(args.exclusions)
+    except ValueError as error:
+        say(f"coverage: FAILED, {error}")
+        return 1
+    for name in shorten:
+        if not any(test["name"] == name for test in tests):
+            failures.append(f"{SHORTEN} names {name}, which is not in {TEST_LIST}")
+    for test in tests:
+        if test["name"] in shorten:
+            test["plusargs"] = merge_plusargs(test["plusargs"], shorten[test["name"]])
+
+    runs = args.build_dir / "runs"
+    merged = args.build_dir / "merged.dat"
+    if not args.report_only:
+        # Run every test of the list
+        say(f"coverage: running {len(tests)} tests at {args.build_name}, {args.jobs} at a time")
+        data_files = []
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = {pool.submit(run_test, test, runs, args.sim_bin, args.timeout): test for test in tests}
+            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+                test = futures[future]
+                passed, reason, data = future.result()
+                label = f"{test['name']} seed {test['seed']} {' '.join(test['plusargs'])}".rstrip()
+                verdict = "PASS" if passed else ("KNOWN" if test["known_issue"] else "FAIL")
+                say(f"[{done}/{len(tests)}] {verdict} {label}{': ' + reason if reason else ''}")
+                if not passed and not test["known_issue"]:
+                    failures.append(f"{label} failed")
+                if data is None:
+                    if not test["known_issue"]:
+                        failures.append(f"{label} wrote no coverage data")
+                    else:
+                        say(f"coverage: {label} is a known issue and wrote no coverage data")
+                else:
+                    data_files.append(data)
+        say(f"coverage: tests took {time.monotonic() - start:.0f} s")
+        if not data_files:
+            say("coverage: FAILED, no coverage data")
+            return 1
+
+        # Merge and annotate with the standard tool
+        say(f"coverage: merging {len(data_files)} data files into {merged}")
+        subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, sorted(data_files))], check=True,
+                       stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", str(args.build_dir / "annotated"), "--annotate-min", "1",
+                        str(merged)], check=True, stdout=subprocess.DEVNULL)
+    if not merged.exists():
+        say(f"coverage: FAILED, {merged} is missing")
+        return 1
+    try:
+        points = read_points(merged)
+    except ValueError as error:
+        say(f"coverage: FAILED, {error}")
+        return 1
+
+    # Lines and branches of the RTL
+    rows, total, excluded = report(points, rules, args.rtl, args.build_dir)
+    lines = [f"Coverage of {args.rtl} at {args.build_name}, {excluded} points excluded by {args.exclusions}",
+             f"{'file':40s} {'lines':>19s}   {'branches':>19s}", *rows]
+    if total[1] == 0 or total[3] == 0:
+        failures.append("the data holds no line or branch point of the RTL")
+    for kind, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
+        if percent(hit, count) < TARGET:
+            failures.append(f"{kind} at {percent(hit, count):.1f}%, under {TARGET:.0f}%")
+    for rule in rules:
+        if rule["matched"] == 0:
+            failures.append(f"exclusion {rule['where']} matches no coverage point")
+
+    # Cover points of the test plan
+    groups = user_bins(points)
+    if not groups:
+        failures.append("the data holds no covergroup bin")
+    lines.append("")
+    lines.append(f"{'covergroup':40s} {'bins hit':>10s}")
+    for group in sorted(groups):
+        bins = groups[group]
+        hit = sum(1 for _, count in bins if count > 0)
+        lines.append(f"{group:40s} {hit:4d}/{len(bins):<4d}")
+        for name, count in bins:
+            if count == 0:
+                lines.append(f"  unhit {name}")
+                failures.append(f"bin {name} unhit")
+
+    text = "\n".join(lines) + "\n"
+    (args.build_dir / "report.txt").write_text(text)
+    say(text.rstrip())
+    say(f"coverage: uncovered points in {args.build_dir / 'uncovered.txt'}, annotated sources in "
+        f"{args.build_dir / 'annotated'}")
+    say(f"coverage: {time.monotonic() - start:.0f} s in all")
+    if failures:
+        for failure in failures:
+            say(f"coverage: {failure}")
+        say("coverage: FAILED")
+        return 1
+    say("coverage: PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -117,12 +117,16 @@ Tests
        types, flagged passes, messages without key; three seeds, one with a framing of a one-byte
        length field
      - every discard reason, every outcome
+   * - ``header_limits``
+     - a two-byte little-endian length field at offset 15, whose second byte is read as 0, and a
+       third of the frames with a UDP length under 8
+     - length field at the last offset, short UDP length discarded
    * - ``latency_sweep``
      - back-to-back 16-byte messages at all 16 start alignments with type byte offsets 0 and 2
      - latency per alignment, zero spread
    * - ``swap``
-     - messages before any model, each ARM check failing (CRC, pool order, pool rank, three type
-       rules), arm on an idle line, second ARM, ``CTX_CRC_EXPECT`` and shadow access while scanning,
+     - messages before any model, each ARM check failing (CRC, pool order, pool rank, rank 31,
+       four type rules), arm on an idle line, second ARM, ``CTX_CRC_EXPECT`` and shadow access while scanning,
        swaps and rollback under traffic, a fresh model
      - ``FAIL_CODE`` 1 to 3, SLVERR while pending, ``SWAPPED``, ``CTX_SWAP_SEQ``, rollback
    * - ``shared_beat``

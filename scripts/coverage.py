@@ -13,33 +13,11 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import GENERATOR, TEST_LIST, last_failure, read_test_list, run_logged  # noqa: E402
 
-SHORTEN = Path("dv/coverage/shorten.txt")
 TARGET = 90.0
 
 
 def say(text):
     print(text, flush=True)
-
-
-def read_shorten(path):
-    """Plusargs that replace those of the same name for the coverage run, per test."""
-    table = {}
-    if not path.exists():
-        return table
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
-        fields = line.split()
-        if len(fields) < 2 or not all(f.startswith("+") for f in fields[1:]):
-            raise ValueError(f"{path}:{number}: expected '<test> +PLUSARG...'")
-        table[fields[0]] = fields[1:]
-    return table
-
-
-def merge_plusargs(plusargs, overrides):
-    names = {arg.split("=", 1)[0] for arg in overrides}
-    return [arg for arg in plusargs if arg.split("=", 1)[0] not in names] + overrides
 
 
 def run_test(test, out_root, sim_bin, timeout):
@@ -112,19 +90,22 @@ def point_lines(point):
 
 
 def read_exclusions(path):
-    """Each line: file glob | line, branch or all | text:<regex> or after:<regex> | reason."""
+    """Each line: file glob | line, branch, branch:<arm> or all | text:<regex>, after:<regex> or file: | reason."""
     rules = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 4 or fields[1] not in ("line", "branch", "all") or not fields[3]:
-            raise ValueError(f"{path}:{number}: expected 'file | line|branch|all | text:RE or after:RE | reason'")
+        fields = [field.strip() for field in line.split(" | ")]
+        points, _, arm = fields[1].partition(":") if len(fields) == 4 else ("", "", "")
+        if len(fields) != 4 or points not in ("line", "branch", "all") or (arm and points != "branch") \
+                or not fields[3]:
+            raise ValueError(f"{path}:{number}: expected 'file | line|branch[:arm]|all | text:RE, after:RE or file: | "
+                             "reason'")
         kind, _, pattern = fields[2].partition(":")
         if kind not in ("text", "after", "file"):
             raise ValueError(f"{path}:{number}: the match must be text:RE, after:RE or file:")
         rules.append(
-            {"where": f"{path}:{number}", "glob": fields[0], "points": fields[1], "kind": kind,
+            {"where": f"{path}:{number}", "glob": fields[0], "points": points, "arm": arm, "kind": kind,
              "regex": re.compile(pattern) if pattern else None, "reason": fields[3], "matched": 0}
         )
     return rules
@@ -154,6 +135,8 @@ def is_excluded(point, kind, rules, cache):
     text = source_text(point["f"], cache)
     for rule in rules:
         if not fnmatch.fnmatch(point["f"], rule["glob"]) or rule["points"] not in (kind, "all"):
+            continue
+        if rule["arm"] and point.get("o") != rule["arm"]:
             continue
         hit = False
         if rule["kind"] == "file":
@@ -220,7 +203,8 @@ def user_bins(points):
         if point.get("t") != "covergroup":
             continue
         name = point.get("h", point.get("page", "?"))
-        group = point.get("page", "?").split("/", 1)[-1]
+        group = point.get("page", "?").split("/", 1)[-1].replace("__vlAnonCG_", "")
+        name = name.replace("__vlAnonCG_", "")
         groups.setdefault(group, []).append((name, point["count"]))
     return groups
 
@@ -246,17 +230,10 @@ def main():
             return 1
     try:
         tests = read_test_list(TEST_LIST)
-        shorten = read_shorten(SHORTEN)
         rules = read_exclusions(args.exclusions)
     except ValueError as error:
         say(f"coverage: FAILED, {error}")
         return 1
-    for name in shorten:
-        if not any(test["name"] == name for test in tests):
-            failures.append(f"{SHORTEN} names {name}, which is not in {TEST_LIST}")
-    for test in tests:
-        if test["name"] in shorten:
-            test["plusargs"] = merge_plusargs(test["plusargs"], shorten[test["name"]])
 
     runs = args.build_dir / "runs"
     merged = args.build_dir / "merged.dat"

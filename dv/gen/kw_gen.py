@@ -784,6 +784,22 @@ def gen_same_instrument(rng):
     return feed, stim
 
 
+def gen_header_limits(rng):
+    # Put a little-endian length field at offset 15, whose second byte lies beyond the 16 read
+    framing = Framing(hdr_len=rng.randrange(0, 12), len_offset=15, len_wide=1, len_be=0, type_offset=2)
+    feed = base_feed(rng, n_types=4, framing=framing)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for n in range(60):
+        msgs = [prof.message() for _ in range(rng.randrange(1, 5))]
+        if n % 3 == 0:
+            # Declare a UDP length under the 8-byte UDP header
+            prof.frame(prof.datagram(msgs), udp_len=rng.randrange(0, 8))
+        else:
+            prof.frame(prof.datagram(msgs))
+    return feed, stim
+
+
 def gen_saturation(rng):
     feed = base_feed(rng, n_types=3)
     feed.options["saturate"] = 1
@@ -899,6 +915,7 @@ TESTS = {
     "cam_miss": lambda rng: gen_kind(rng, "miss"),
     "unknown_type": lambda rng: gen_kind(rng, "unknown"),
     "same_instrument": gen_same_instrument,
+    "header_limits": gen_header_limits,
     "saturation": gen_saturation,
     "missing_features": gen_missing_features,
     "truncated": gen_truncated,

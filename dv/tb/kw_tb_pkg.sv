@@ -644,7 +644,9 @@ package kw_tb_pkg;
                                            4'(shift)});
         img.set(ImageFeatureBase + 2 * f + 1, 32'(offset));
       end
-      img.set(ImageBiasAddr, saturate && rng.chance(50) ? (rng.chance(50) ? 32'h001F_0000 : 32'h0020_0100) :
+      // Keep a saturating bias within reach of the leaf sum of the build's tree count
+      img.set(ImageBiasAddr, saturate && rng.chance(50) ?
+              {10'd0, 22'(rng.chance(50) ? (1 << 21) - 1 - 2048 * Cfg.trees : -(1 << 21) + 2048 * Cfg.trees)} :
               32'(rng.range(-20000, 20000)));
 
       // Pool runs at random places

@@ -765,7 +765,17 @@ module tb_top;
       end
     load_shadow(bad);
     arm(bad.crc(), ARM_BAD_POOL, req);
-    for (int variant = 0; variant < 3; variant++) begin
+    bad = img_a.clone("bad_pool_rank_limit");
+    for (int p = 0; p < PoolSize; p++)
+      if (bad.word[ImagePoolBase+p][31]) begin
+        bit [31:0] v = bad.word[ImagePoolBase+p];
+        v[20:16] = 5'd31;
+        bad.set(ImagePoolBase + p, v);
+        break;
+      end
+    load_shadow(bad);
+    arm(bad.crc(), ARM_BAD_POOL, req);
+    for (int variant = 0; variant < 4; variant++) begin
       int t = 0;
       while (!feed.layouts[t].used) t++;
       bad = img_a.clone($sformatf("bad_type%0d", variant));
@@ -773,7 +783,14 @@ module tb_top;
         0: bad.set(ImageTypeStride * t, {1'b1, 15'd0, 4'(feed.layouts[t].key), 4'(feed.layouts[t].trigger),
                                          8'(feed.layouts[t].code)});
         1: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].key, 32'h0);
-        default: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].trigger, 32'h8000_0003);
+        2: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].trigger, 32'h8000_0003);
+        default: begin
+          // Enable a spare one-byte descriptor at offset 0, before the type byte
+          int d = 0;
+          if (feed.global_cfg.type_offset == 0) fail("the swap test needs a type byte offset above 0");
+          while (feed.layouts[t].desc_en[d]) d++;
+          bad.set(ImageTypeStride * t + ImageTypeDescBase + d, 32'h8000_0000);
+        end
       endcase
       load_shadow(bad);
       arm(bad.crc(), ARM_BAD_TYPE, req);

@@ -166,7 +166,8 @@ Tests
      - state forwarding at every spacing
    * - ``saturation``
      - offsets, shifts and thresholds that saturate features at both ends, bias near the score
-       limits
+       limits. Seed 5 makes eight swaps with a fresh model every second swap, so that it draws
+       several biases
      - sat16 and sat22 at both ends
    * - ``missing_features``
      - disabled features and descriptors, flagged passes
@@ -227,6 +228,185 @@ Targets
 
 To run a target at full size, pass the plusarg on the command line of the make target, for example
 ``make test TEST=swap_under_load SEED=1`` with ``+SWAPS=1000`` added to its line of the test list.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench at the reduced build ``KW_CFG_SMALL`` (2 trees
+and 64 comparators, every other size as shipped) with Verilator's ``--coverage-line`` and
+``--coverage-user``. It runs every test of ``dv/tests/tests.txt`` with the plusargs of its line,
+``NPROC`` at a time, so the long tests run at their CI sizes and none is shortened further. Each run
+writes its own data file, and ``verilator_coverage`` merges them and writes annotated sources.
+``scripts/coverage.py`` then reads the merged data file and prints the lines and branches covered
+in each file of ``rtl/`` and in total, and the bins of every covergroup. The testbench, the bound
+properties of ``dv/formal/`` and Verilator's own library do not count.
+
+The run fails when lines or branches are under 90% in total, when any covergroup bin is unhit, when
+a test fails that is not marked as a known issue, when a test other than a known issue writes no
+data, when an exclusion matches no point, or when a line of the data file cannot be parsed. A known
+issue that stops with an error writes no data, so its coverage is missing from the total. You find
+the report in ``coverage/report.txt`` of the build folder, every point left unhit in
+``coverage/uncovered.txt`` and the annotated sources in ``coverage/annotated/``.
+
+Verilator places its line points on blocks of procedural code, and a source line counts as covered
+when a block that contains it ran. A continuous assignment has no line point. Its conditional
+operators have branch points (``cond_then`` and ``cond_else``), as do the arms of every ``if`` and
+``case``. Toggle, expression and FSM coverage are not measured.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every excluded point with its reason. An exclusion names a
+file (a glob), the kind of point (``line``, ``branch``, ``branch:`` and an arm such as ``else``, or
+``all``) and a match. The match is a regular expression on the first source line of the point, or a
+regular expression that starts a region running to the next ``endmodule``, or the whole file. No
+exclusion uses a line number, so they survive edits of the RTL, and the run fails when one of them
+no longer matches. Only points that no test can reach are excluded: property declarations, which
+Verilator counts as blocks that never run, constant functions called at elaboration, a ``case``
+default that no state encoding reaches, and an arm for builds with fewer message types.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb/kw_cover_pkg.sv``. They are sampled from the reference model as it
+processes each frame, from the records seen on ``m_dec``, from ``CTX_STATUS`` after every ARM and
+from the log copies that the scoreboard found missing. Nothing is sampled inside the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_start``
+     - start alignment 0 to 15 of every accepted message, crossed with a type byte offset of 0 or
+       above 0
+     - model, each accepted message
+   * - ``cg_outcome``
+     - FCS suppression, no model, unknown type, no key, CAM miss, flagged pass, decision
+     - model, each outcome, by its reason of highest precedence
+   * - ``cg_shared_beat``
+     - the trigger of one message and the first field of the next in one beat
+     - model, each message of a known type
+   * - ``cg_same_instrument``
+     - 0 to 8 cycles, and more, from the last beat of an applied state update to the key beat of the
+       next message of the same instrument
+     - model, each state update
+   * - ``cg_swap_in_datagram``
+     - messages of one datagram in two contexts (or without a model and then with one)
+     - model, each accepted message
+   * - ``cg_truncated``
+     - whole or cut by the end of its datagram, crossed with trigger present or not
+     - model, each message of a known type
+   * - ``cg_saturation``
+     - feature below -32,768, in range, above 32,767 before saturation
+     - model, each present feature
+   * - ``cg_score``
+     - score below and above the 22-bit range before saturation, and in range
+     - model, each scored message
+   * - ``cg_default_direction``
+     - feature present or missing, crossed with left or right, at every node of a walk
+     - model, each node visited
+   * - ``cg_cam_rewrite``
+     - state update kept, or discarded by a commit of the instrument while the message was in flight
+     - model, each state update
+   * - ``cg_commit``
+     - ``INST_CAM`` commit with and without ``CLEAR_STATE``
+     - model, each commit applied
+   * - ``cg_retract``
+     - errored frames with no, one or several records out before E + 4, with and without suppressed
+       outcomes, and a retract span that holds counted drops
+     - model, each errored frame
+   * - ``cg_log``
+     - no log copy dropped, some dropped
+     - scoreboard, each check
+   * - ``cg_arm``
+     - ARM success and ``FAIL_CODE`` 1 (CRC), 2 (pool) and 3 (type)
+     - ``CTX_STATUS`` read after each ARM
+   * - ``cg_record``
+     - record kind, action and context id on ``m_dec``
+     - monitor, each record
+
+Results
+~~~~~~~
+
+The run below excluded 55 points: 47 on property declarations, 6 in the constant functions of
+``kw_tree``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. The known issue ``reset`` wrote no data. Every bin of every covergroup was hit.
+
+.. list-table:: One ``make coverage`` run at ``KW_CFG_SMALL`` with ``NPROC=3`` on 8 shared cores
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``kw_align.sv``
+     - 56/56 (100.0%)
+     - 26/26 (100.0%)
+   * - ``kw_axil_slave.sv``
+     - 40/40 (100.0%)
+     - 26/28 (92.9%)
+   * - ``kw_binner.sv``
+     - 75/75 (100.0%)
+     - 20/20 (100.0%)
+   * - ``kw_csr.sv``
+     - 95/95 (100.0%)
+     - 49/50 (98.0%)
+   * - ``kw_ctx.sv``
+     - 71/71 (100.0%)
+     - 34/34 (100.0%)
+   * - ``kw_ctx_check.sv``
+     - 57/57 (100.0%)
+     - 28/28 (100.0%)
+   * - ``kw_ctx_crc.sv``
+     - 11/11 (100.0%)
+     - 2/2 (100.0%)
+   * - ``kw_extract.sv``
+     - 50/50 (100.0%)
+     - 28/28 (100.0%)
+   * - ``kw_extract_table.sv``
+     - 34/34 (100.0%)
+     - 16/16 (100.0%)
+   * - ``kw_feature.sv``
+     - 111/111 (100.0%)
+     - 32/32 (100.0%)
+   * - ``kw_ingress.sv``
+     - 50/50 (100.0%)
+     - 68/68 (100.0%)
+   * - ``kw_instcam.sv``
+     - 13/13 (100.0%)
+     - 26/26 (100.0%)
+   * - ``kw_log_fifo.sv``
+     - 4/4 (100.0%)
+     - 10/10 (100.0%)
+   * - ``kw_msgsplit.sv``
+     - 42/42 (100.0%)
+     - 32/32 (100.0%)
+   * - ``kw_node.sv``
+     - 15/15 (100.0%)
+     - 20/20 (100.0%)
+   * - ``kw_ram_1r1w.sv``
+     - 1/1 (100.0%)
+     - 8/8 (100.0%)
+   * - ``kw_reset_sync.sv``
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+   * - ``kw_state.sv``
+     - 99/99 (100.0%)
+     - 47/47 (100.0%)
+   * - ``kw_tree.sv``
+     - 23/23 (100.0%)
+     - 22/22 (100.0%)
+   * - total
+     - 848/848 (100.0%)
+     - 496/499 (99.4%)
+
+Three branches are not reached. Two are the arms of ``kw_axil_slave`` that hold ``BVALID`` and
+``RVALID`` while the master holds ``BREADY`` or ``RREADY`` low, because the testbench's AXI4-Lite
+master is always ready for a response. The third is a write of ``INST_CAM[i].CTRL`` without
+``COMMIT`` in ``kw_csr``, which no test makes.
+
+The tests took 340 s and the whole target 343 s, after a build of 713 s (44 s of Verilator, the
+rest C++ compilation on 3 jobs). The run has not been timed with all 8 cores.
 
 Proofs
 ------

@@ -21,6 +21,22 @@ def say(text):
 
 
 def run_test(test, out_root, sim_bin, timeout):
+    start = time.monotonic()
+    passed, reason, data = run_one(test, out_root, sim_bin, timeout)
+    seconds = time.monotonic() - start
+    (out_root / f"{test['name']}_{test['seed']}" / "seconds.txt").write_text(f"{seconds:.1f}\n")
+    return passed, reason, data, seconds
+
+
+def last_seconds(test, out_root):
+    # Start the tests that took longest in the last run first, to shorten the run
+    try:
+        return float((out_root / f"{test['name']}_{test['seed']}" / "seconds.txt").read_text())
+    except (OSError, ValueError):
+        return 0.0
+
+
+def run_one(test, out_root, sim_bin, timeout):
     name, seed = test["name"], test["seed"]
     out = out_root / f"{name}_{seed}"
     out.mkdir(parents=True, exist_ok=True)
@@ -241,14 +257,15 @@ def main():
         # Run every test of the list
         say(f"coverage: running {len(tests)} tests at {args.build_name}, {args.jobs} at a time")
         data_files = []
+        tests.sort(key=lambda test: -last_seconds(test, runs))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = {pool.submit(run_test, test, runs, args.sim_bin, args.timeout): test for test in tests}
             for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
                 test = futures[future]
-                passed, reason, data = future.result()
+                passed, reason, data, seconds = future.result()
                 label = f"{test['name']} seed {test['seed']} {' '.join(test['plusargs'])}".rstrip()
                 verdict = "PASS" if passed else ("KNOWN" if test["known_issue"] else "FAIL")
-                say(f"[{done}/{len(tests)}] {verdict} {label}{': ' + reason if reason else ''}")
+                say(f"[{done}/{len(tests)}] {verdict} {label} ({seconds:.0f} s){': ' + reason if reason else ''}")
                 if not passed and not test["known_issue"]:
                     failures.append(f"{label} failed")
                 if data is None:

@@ -1,5 +1,5 @@
 dv/formal/kw_props.sv
-dv/tb/kw_cover.sv
+dv/tb/kw_cover_pkg.sv
 dv/tb/kw_tb_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/kw_dpi.c

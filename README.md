@@ -48,12 +48,14 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy an
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
+| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90% |
 | `make synth` | ASAP7 synthesis and a timing report of the full design (not in CI) |
 | `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
 
 The build is chosen with one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`. `KW_CFG` is the
-shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, and
-`KW_CFG_FORMAL` (2 trees of depth 2) is kept for proofs.
+shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, `KW_CFG_SMALL`
+(2 trees, 64 comparators) by `make coverage`, and `KW_CFG_FORMAL` (2 trees of depth 2) is kept for
+proofs.
 
 ## Results
 
@@ -81,5 +83,5 @@ Timing at 2.78 ns and layout have not been measured by `make synth` or `make pnr
 | Timing not closed | No stage has been timed with `make synth` or `make synth-unit`. `kw_binner` writes per-comparator results from procedural loops, which Yosys flattens into a netlist that grows with the square of the comparator count, so the full-size synthesis does not finish. |
 | Layout not run | `make pnr` exists but has not been run. |
 | `make elab` checks the layout build | At the shipped size Yosys needs more than 7 GB for elaboration. `make elab ELAB_BUILD=KW_CFG` runs the full size on a larger machine. |
-| No coverage, proof or mutant runs | The `coverage`, `formal` and `mutants` targets are not written yet. |
+| No mutant runs | The `mutants` target is not written yet. |
 | CI takes longer than ten minutes | `.ci/run` took 1,244 s on 8 cores, most of it the full-size Verilator build (about 13 minutes). |

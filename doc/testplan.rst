@@ -235,7 +235,8 @@ Coverage
 ``make coverage`` builds the top-level testbench at the reduced build ``KW_CFG_SMALL`` (2 trees
 and 64 comparators, every other size as shipped) with Verilator's ``--coverage-line`` and
 ``--coverage-user``. It runs every test of ``dv/tests/tests.txt`` with the plusargs of its line,
-``NPROC`` at a time, so the long tests run at their CI sizes and none is shortened further. Each run
+``NPROC`` at a time and the longest of the previous run first, so the long tests run at their CI
+sizes and none is shortened further. Each run
 writes its own data file, and ``verilator_coverage`` merges them and writes annotated sources.
 ``scripts/coverage.py`` then reads the merged data file and prints the lines and branches covered
 in each file of ``rtl/`` and in total, and the bins of every covergroup. The testbench, the bound

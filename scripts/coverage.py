@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -244,6 +245,9 @@ def main():
         if not path.exists():
             say(f"coverage: FAILED, {path} is missing")
             return 1
+    if shutil.which("verilator_coverage") is None:
+        say("coverage: FAILED, verilator_coverage is not on PATH")
+        return 1
     try:
         tests = read_test_list(TEST_LIST)
         rules = read_exclusions(args.exclusions)

@@ -1020,12 +1020,12 @@ package kw_tb_pkg;
       if (fr.data.fcs && fr.beats_sent == fr.beats() && outcome_edge + Latency >= fr.beat_edge[fr.beats_sent-1] + 4)
         count[CNT_DROP_FCS]++;
       else count[counter]++;
-      case (counter)
-        CNT_DROP_NO_MODEL: cover_outcome(OUTCOME_NO_MODEL);
-        CNT_DROP_UNKNOWN: cover_outcome(OUTCOME_UNKNOWN_TYPE);
-        CNT_DROP_NO_KEY: cover_outcome(OUTCOME_NO_KEY);
-        default: cover_outcome(OUTCOME_CAM_MISS);
-      endcase
+      if (fr.data.fcs && fr.beats_sent == fr.beats() && outcome_edge + Latency >= fr.beat_edge[fr.beats_sent-1] + 4)
+        cover_outcome(OUTCOME_FCS);
+      else if (counter == CNT_DROP_NO_MODEL) cover_outcome(OUTCOME_NO_MODEL);
+      else if (counter == CNT_DROP_UNKNOWN) cover_outcome(OUTCOME_UNKNOWN_TYPE);
+      else if (counter == CNT_DROP_NO_KEY) cover_outcome(OUTCOME_NO_KEY);
+      else cover_outcome(OUTCOME_CAM_MISS);
     endfunction
 
     static function bit [64:0] field_value(byte unsigned b[], int unsigned at, int unsigned len, bit be, bit sgn);

@@ -332,7 +332,8 @@ Results
 ~~~~~~~
 
 The run below excluded 55 points: 47 on property declarations, 6 in the constant functions of
-``kw_tree``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. The known issue ``reset`` wrote no data. Every bin of every covergroup was hit.
+``kw_tree``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. The known
+issue ``reset`` wrote no data. Every bin of every covergroup was hit.
 
 .. list-table:: One ``make coverage`` run at ``KW_CFG_SMALL`` with ``NPROC=3`` on 8 shared cores
    :header-rows: 1
@@ -406,8 +407,10 @@ Three branches are not reached. Two are the arms of ``kw_axil_slave`` that hold 
 master is always ready for a response. The third is a write of ``INST_CAM[i].CTRL`` without
 ``COMMIT`` in ``kw_csr``, which no test makes.
 
-The tests took 340 s and the whole target 343 s, after a build of 713 s (44 s of Verilator, the
-rest C++ compilation on 3 jobs). The run has not been timed with all 8 cores.
+The build took 575 s (42 s of Verilator, the rest C++ compilation on 3 jobs) and the tests 100 s,
+so the whole target took about 11 minutes. The longest test is ``rate`` (46 s). An earlier run on
+the same machine under a heavier load from other jobs needed 713 s and 340 s. The run has not been
+timed with all 8 cores free.
 
 Proofs
 ------

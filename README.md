@@ -69,7 +69,7 @@ given), with the full-size build `KW_CFG`.
 | No message lost or late with back-to-back 16-byte messages | `rate` | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `swap_under_load` | 60 swaps in CI (51 at edge 200,000 and all records checked); 1,000 swaps not yet run |
 | Retract exactly 4 cycles after the errored last beat | `retract` | every retract at E + 4, suppressed outcomes counted |
-| 90% of RTL lines and branches, every test plan cover point | `make coverage` at `KW_CFG_SMALL` | lines 100% (848 of 848, 55 points excluded with reasons), branches 99.4% (496 of 499), every covergroup bin hit, 343 s of tests after a 713 s build with `NPROC=3` |
+| 90% of RTL lines and branches, every test plan cover point | `make coverage` at `KW_CFG_SMALL` | lines 100% (848 of 848, 55 points excluded with reasons), branches 99.4% (496 of 499), every covergroup bin hit, 100 s of tests after a 575 s build with `NPROC=3` |
 
 Timing at 2.78 ns and layout have not been measured by `make synth` or `make pnr` yet.
 

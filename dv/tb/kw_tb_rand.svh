@@ -347,8 +347,12 @@
     rand int unsigned in_run_pct;
     rand int unsigned leaf_limit;
 
+    // Keep a saturating bias within reach of the leaf sum of the build's tree count
+    localparam int SaturatingHigh = (1 << 21) - 1 - 2048 * Cfg.trees;
+    localparam int SaturatingLow = -(1 << 21) + 2048 * Cfg.trees;
+
     constraint c_bias {
-      if (saturate && pinned_bias) bias inside {32'sh001F_0000, -32'sd2096896};
+      if (saturate && pinned_bias) bias inside {SaturatingHigh, SaturatingLow};
       else bias inside {[-20000 : 20000]};
     }
 

@@ -3,6 +3,7 @@
 module tb_top;
   import kw_pkg::*;
   import kw_tb_pkg::*;
+  import kw_cover_pkg::*;
 
   // Ports of the block
   logic                      clk;
@@ -426,6 +427,7 @@ module tb_top;
     if (arm_req.resp != 2'b00) fail("CTX_ARM refused in state IDLE");
     wait_state_not(CTX_SCANNING, status);
     reg_read(REG_CTX_CRC_SEEN, 0, seen);
+    cover_arm(status[5] ? int'(status[11:8]) : 0);
     if (seen != copy_img[shadow].crc()) fail($sformatf("CTX_CRC_SEEN 0x%08h, image CRC 0x%08h", seen, copy_img[shadow].crc()));
     if (expect_code != 0) begin
       arm_failures++;
@@ -560,6 +562,8 @@ module tb_top;
     if (model.errors.size() > 0) fail({"model: ", model.errors[0]});
     board.compare(model.expected, monitor.dec);
     board.compare_log(monitor.dec, monitor.log, Cfg.log_depth);
+    cover_log(board.log_dropped);
+    foreach (monitor.dec[i]) cover_record(monitor.dec[i].rec);
     expect_count = model.count;
     expect_count[CNT_SWAPS] = swap_count;
     expect_count[CNT_LOG_DROPS] = board.log_dropped;
@@ -812,7 +816,17 @@ module tb_top;
       end
     load_shadow(bad);
     arm(bad.crc(), ARM_BAD_POOL, req);
-    for (int variant = 0; variant < 3; variant++) begin
+    bad = img_a.clone("bad_pool_rank_limit");
+    for (int p = 0; p < PoolSize; p++)
+      if (bad.word[ImagePoolBase+p][31]) begin
+        bit [31:0] v = bad.word[ImagePoolBase+p];
+        v[20:16] = 5'd31;
+        bad.set(ImagePoolBase + p, v);
+        break;
+      end
+    load_shadow(bad);
+    arm(bad.crc(), ARM_BAD_POOL, req);
+    for (int variant = 0; variant < 4; variant++) begin
       int t = 0;
       while (!feed.layouts[t].used) t++;
       bad = img_a.clone($sformatf("bad_type%0d", variant));
@@ -820,7 +834,14 @@ module tb_top;
         0: bad.set(ImageTypeStride * t, {1'b1, 15'd0, 4'(feed.layouts[t].key), 4'(feed.layouts[t].trigger),
                                          8'(feed.layouts[t].code)});
         1: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].key, 32'h0);
-        default: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].trigger, 32'h8000_0003);
+        2: bad.set(ImageTypeStride * t + ImageTypeDescBase + feed.layouts[t].trigger, 32'h8000_0003);
+        default: begin
+          // Enable a spare one-byte descriptor at offset 0, before the type byte
+          int d = 0;
+          if (feed.global_cfg.type_offset == 0) fail("the swap test needs a type byte offset above 0");
+          while (feed.layouts[t].desc_en[d]) d++;
+          bad.set(ImageTypeStride * t + ImageTypeDescBase + d, 32'h8000_0000);
+        end
       endcase
       load_shadow(bad);
       arm(bad.crc(), ARM_BAD_TYPE, req);

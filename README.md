@@ -49,12 +49,14 @@ checks as CI.
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
+| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90% |
 | `make synth` | ASAP7 synthesis of every unit at full size and a timing table per stage (not in CI) |
 | `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
 
 The build is chosen with one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`. `KW_CFG` is the
-shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, and
-`KW_CFG_FORMAL` (2 trees of depth 2) is kept for proofs.
+shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, `KW_CFG_SMALL`
+(2 trees, 64 comparators) by `make coverage`, and `KW_CFG_FORMAL` (2 trees of depth 2) is kept for
+proofs.
 
 ## Results
 
@@ -68,6 +70,7 @@ given), with the full-size build `KW_CFG`.
 | No message lost or late with back-to-back 16-byte messages | `rate` | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `swap_under_load` | 60 swaps in CI (51 at edge 200,000 and all records checked); 1,000 swaps not yet run |
 | Retract exactly 4 cycles after the errored last beat | `retract` | every retract at E + 4, suppressed outcomes counted |
+| 90% of RTL lines and branches, every test plan cover point | `make coverage` at `KW_CFG_SMALL` | lines 100% (848 of 848, 55 points excluded with reasons), branches 99.4% (496 of 499), every covergroup bin hit, 100 s of tests after a 575 s build with `NPROC=3` |
 
 ### Synthesis
 

@@ -169,9 +169,12 @@ module tb_top;
     $finish;
   endfunction
 
-  // Clock
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // Clock, first rising edge at time 3
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   // Sample and drive every port at each edge
   always @(posedge clk) begin
@@ -1108,7 +1111,10 @@ module tb_top;
 
   // Test selection
   initial begin
-    rst_n = 1'b0;
+    // Lower rst_n after time 0, so that the power-on reset is a falling edge before the first clock
+    // edge. A reset that starts low gives the flops no event until that clock edge.
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
     s_axis_tkeep = '0;

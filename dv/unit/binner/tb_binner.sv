@@ -366,7 +366,20 @@ module tb_binner;
           values.push_back(random_threshold());
         end
       end
-      values.sort();
+
+      // Sort on the threshold plus 32768. Verilator 5.052 sorts an int queue as unsigned, which
+      // puts negative thresholds after positive ones and breaks the pool rule.
+      values.sort() with (item + 32768);
+
+      // Check the run against the pool rule
+      /*verilator unroll_disable*/
+      for (int r = 1; r < lengths[f]; r++) begin
+        if (values[r] < values[r-1]) begin
+          $fatal(1, "feature %0d threshold %0d at rank %0d is below %0d", f, values[r], r,
+                 values[r-1]);
+        end
+      end
+
       /*verilator unroll_disable*/
       for (int r = 0; r < lengths[f]; r++) begin
         pool_valid[copy][position+r] = 1;

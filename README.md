@@ -139,7 +139,6 @@ crossing, which misses its 1,830 ps share by 5 ps, and the state RAM side of tha
 | Item | Reason |
 |---|---|
 | `reset` test fails | It stops on its check that the first frame after reset is accepted at the first edge at which `s_axis_tready` is high. Whether the testbench driver or the design is at fault has not been analysed. |
-| `binner` unit testbench fails | It stops at its first slot on the `kw_binner` assertion that a lane has more than one run boundary. The cause is not found. Every top-level test exercises `kw_binner` and passes. Its build takes over 20 minutes, so `make test` lists it as a known issue without building it, and `make test TEST=binner` runs it. |
 | `latency_soak` runs 20,000 messages in CI | The full 200,000-message run takes about 13 minutes. Remove `+SIZE=20000` from its line of `dv/tests/tests.txt` to run it. |
 | `swap_under_load` at 1,000 swaps not run | CI runs 60 swaps. The full run needs `+SWAPS=1000` on its line of `dv/tests/tests.txt`. |
 | Timing not closed | Before placement `kw_instcam` misses its share of the CAM to state RAM crossing by 5 ps, on the path from the key byte select through the 256 compares and the encoder to `ram_read_o`. Every other unit that has been synthesized meets 2.78 ns. |

@@ -1110,6 +1110,8 @@ module tb_top;
   endtask
 
   // Test selection
+  bit dispatch = 1'b0;
+
   initial begin
     // Lower rst_n after time 0, so that the power-on reset is a falling edge before the first clock
     // edge. A reset that starts low gives the flops no event until that clock edge.
@@ -1178,27 +1180,173 @@ module tb_top;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_ready();
-    case (test_name)
-      "model_selfcheck": test_model_selfcheck();
-      "registers": test_registers();
-      "swap": test_swap();
-      "accept_boundary": test_accept_boundary();
-      "reset": test_reset();
-      "reset_idle": test_reset_idle();
-      "reset_frame": test_reset_frame();
-      "reset_datagram": test_reset_mid("datagram");
-      "reset_scan": test_reset_mid("scan");
-      "reset_drain": test_reset_mid("drain");
-      "reset_axil": test_reset_mid("axil");
-      "reset_log": test_reset_mid("log");
-      "reset_first_cycle": test_reset_first_cycle();
-      "reset_pulse": test_reset_pulse();
-      "axil_handshake": test_axil_handshake();
-      "arm_pool": test_arm_pool();
-      default: test_traffic();
+    dispatch = 1'b1;
+  end
+
+  // Run each test from a process of its own. Verilator inlines every task into its calling process,
+  // so one process that could call every test became a single coroutine too large for the C++
+  // compiler to build in reasonable time.
+  function automatic bit directed_test(string name);
+    case (name)
+      "model_selfcheck",
+      "registers",
+      "swap",
+      "accept_boundary",
+      "reset",
+      "reset_idle",
+      "reset_frame",
+      "reset_datagram",
+      "reset_scan",
+      "reset_drain",
+      "reset_axil",
+      "reset_log",
+      "reset_first_cycle",
+      "reset_pulse",
+      "axil_handshake",
+      "arm_pool": return 1;
+      default: return 0;
     endcase
+  endfunction
+
+  task automatic finish_test();
     if (release_error != "") fail(release_error);
     pass();
+  endtask
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "model_selfcheck") begin
+      test_model_selfcheck();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "registers") begin
+      test_registers();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "swap") begin
+      test_swap();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "accept_boundary") begin
+      test_accept_boundary();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset") begin
+      test_reset();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_idle") begin
+      test_reset_idle();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_frame") begin
+      test_reset_frame();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_datagram") begin
+      test_reset_mid("datagram");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_scan") begin
+      test_reset_mid("scan");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_drain") begin
+      test_reset_mid("drain");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_axil") begin
+      test_reset_mid("axil");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_log") begin
+      test_reset_mid("log");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_first_cycle") begin
+      test_reset_first_cycle();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "reset_pulse") begin
+      test_reset_pulse();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "axil_handshake") begin
+      test_axil_handshake();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "arm_pool") begin
+      test_arm_pool();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (!directed_test(test_name)) begin
+      test_traffic();
+      finish_test();
+    end
   end
 
 endmodule

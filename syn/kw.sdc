@@ -59,10 +59,14 @@ kw_budget dirs_i* in [expr {$clock_period / 2}]
 kw_budget score_o* out 900
 kw_budget score_i* in [expr {$clock_period - 900}]
 
-# The payload beat of kw_ingress carries its parse results into the message map of kw_msgsplit,
-# and the E0 fields of that map drive the type lookup of kw_extract. Both split the period evenly.
-kw_budget beat_o* out [expr {$clock_period / 2}]
-kw_budget beat_i* in [expr {$clock_period / 2}]
+# The payload beat of kw_ingress carries its parse results into the message map of kw_msgsplit.
+# kw_ingress decodes it in about 1,100 ps and the length field, acceptance and sequence logic of
+# kw_msgsplit need about 1,460 ps, so the period is split 1,250 to 1,530.
+kw_budget beat_o* out 1530
+kw_budget beat_i* in [expr {$clock_period - 1530}]
+
+# The E0 fields of the message map drive the type lookup of kw_extract, and the period is split
+# evenly.
 kw_budget split_o* out [expr {$clock_period / 2}]
 kw_budget split_i* in [expr {$clock_period / 2}]
 

@@ -322,8 +322,9 @@ module kw_align
       seen_sequence_q - last_sequence_q[error_tag_q] < SequenceWidth'(SequenceHalf))
   else $error("kw_align: retract covers a record that never left");
 
+  // From the second edge of a reset, because a power-on reset only reaches the flops at the first
   a_port_held_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_dec_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_dec_valid)
   else $error("kw_align: m_dec_valid high in reset");
 
 endmodule

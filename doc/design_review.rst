@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and saw only the
 requirements and the plan. They worked concrete cases through it and recomputed its budgets. A
-second reading of the plan found five more cases (rows 12 to 16). Each row gives the failing case,
+second reading of the plan found five more cases (rows 12 to 16), and timing and proof work on the
+design found two more (rows 17 and 18). Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it. Test names are those of
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
 
@@ -130,6 +131,24 @@ its severity, the fix now in the design and the test or run that covers it. Test
      - An FCS error never blocks or undoes a state update. Only the no model, unknown type, no key
        and CAM miss drops update nothing.
      - ``retract``
+   * - 17
+     - The front end decodes ``beat_t`` in ``kw_ingress`` and the E0 fields of ``split_t`` in
+       ``kw_msgsplit`` without a register, but the constraints timed both as registered outputs, so
+       a path of about 2.5 ns through ``kw_ingress`` and ``kw_msgsplit`` was timed as two short
+       ones.
+     - high
+     - Both are listed as combinational crossings in the design and get a share of the period in
+       ``syn/kw.sdc`` (1,250 ps to ``kw_ingress`` and 1,530 ps to ``kw_msgsplit`` for ``beat_t``,
+       half each for ``split_t``).
+     - ``make synth-unit`` of ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract``
+   * - 18
+     - A record and a retract due on the same edge. ``kw_align`` sends the retract and the record is
+       lost while it is still counted as a decision.
+     - high
+     - None needed. A frame must span at least 11 beats before any of its records can leave by
+       E + 4, so the record due at E + 4 is one of the frame's own and is suppressed. The proof of
+       this holds to a bound only.
+     - ``retract``, ``random``, proof ``link`` of ``make formal`` (bounded, depth 26)
 
 The budget reviewer estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the
 2.78 ns period. These stages are synthesized and timed per unit (``make synth-unit``).

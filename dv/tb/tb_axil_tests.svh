@@ -391,9 +391,13 @@
       int vals[$];
       len[f] = (f == 0) ? Cfg.thresholds : (f == 5) ? 0 : rng.range(2, 5);
       start[f] = cursor;
-      for (int k = 0; k < len[f]; k++) vals.push_back(k > 0 && rng.chance(15) ? vals[k-1] : rng.range(-3000, 3000));
+      // Sort offset values, which are never negative. Verilator sorts an int queue as unsigned, which
+      // would put negative thresholds after positive ones and break the pool rule.
+      for (int k = 0; k < len[f]; k++)
+        vals.push_back(k > 0 && rng.chance(15) ? vals[k-1] : 3000 + rng.range(-3000, 3000));
       vals.sort();
-      for (int k = 0; k < len[f]; k++) img.set(ImagePoolBase + cursor + k, {1'b1, 2'd0, 5'(f), 3'd0, 5'(k), 16'(vals[k])});
+      for (int k = 0; k < len[f]; k++)
+        img.set(ImagePoolBase + cursor + k, {1'b1, 2'd0, 5'(f), 3'd0, 5'(k), 16'(vals[k] - 3000)});
       cursor += len[f] + ((f % 2 == 0) ? 1 : 0);
     end
     tail = cursor + 2;

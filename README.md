@@ -44,19 +44,27 @@ checks as CI.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab` and `test`, as CI runs them |
+| `make ci` | `lint`, `elab`, `test` and `formal`, as CI runs them |
 | `make lint` | Verilator `-Wall` and slang on the shipped, layout and proof builds |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
-| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90% |
-| `make synth` | ASAP7 synthesis of every unit at full size and a timing table per stage (not in CI) |
+| `make formal` | SymbiYosys proofs of fixed latency, context atomicity and ordering at `KW_CFG_FORMAL` |
+| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90% or on an unhit bin (not in CI) |
+| `make mutants [MUTANT=<id>]` | the rows of `dv/mutants/mutants.tsv`, each applied to its own copy of the sources and run against its test at `KW_CFG_SMALL` (not in CI) |
+| `make targets` | the four targets at their full figures on the shipped build (not in CI) |
+| `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
 | `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
+
+`SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
+example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
+faster than the shipped size.
 
 The build is chosen with one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`. `KW_CFG` is the
 shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, `KW_CFG_SMALL`
-(2 trees, 64 comparators) by `make coverage`, and `KW_CFG_FORMAL` (2 trees of depth 2) is kept for
-proofs.
+(2 trees, 64 comparators) by `make coverage` and `make mutants`, and `KW_CFG_FORMAL` (2 trees of
+depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one
+filter entry and a log FIFO of 2) by `make formal`.
 
 ## Results
 

@@ -1085,6 +1085,8 @@ package kw_tb_pkg;
     endfunction
 
     function void tick(longint edge_now, bit ready);
+      // Hold a beat that is not taken, data and user bits included, as AXI4-Stream requires
+      if (valid && !ready) return;
       if (valid && ready) begin
         current.beat_edge[beat] = edge_now;
         current.beats_sent = beat + 1;

@@ -1028,11 +1028,12 @@ module tb_top;
     wait_cycles(64);
     first_model = model;
     first_model.run(stream.sent);
-    board.compare(first_model.expected, monitor.dec, cut);
+    board.compare(first_model.expected, monitor.dec, cut + 2);
     if (first_model.errors.size() > 0) fail({"model: ", first_model.errors[0]});
     if (board.errors.size() > 0) fail({"before reset: ", board.errors[0]});
     $display("[tb] %0d records before the reset checked", board.checked);
-    foreach (monitor.dec[i]) if (monitor.dec[i].due >= cut && monitor.dec[i].due < edge_count) fail("record during reset");
+    // rst_n falls after edge cut + 1, so records at edges cut and cut + 1 may still leave
+    foreach (monitor.dec[i]) if (monitor.dec[i].due > cut + 1 && monitor.dec[i].due < edge_count) fail("record during reset");
 
     // Fresh view after reset; INST_ACT and both image copies are kept
     model = new();

@@ -18,9 +18,9 @@ set kw_stage_map {
                  address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
                  live_q* tag_q*} {beat_o*}
   E1 kw_msgsplit {*} {split_o*}
-  E1 kw_extract {*entry* u_table.*held_* window_e1*} {}
-  E2 kw_extract {slot_o* key_o* select_o* gather_q* window_o*} {}
-  E3 kw_extract {field_o*} {slot_o* key_o* window_o* select_o*}
+  E1 kw_extract {*entry* u_table.*held_*} {}
+  E2 kw_extract {slot_o* key_o* select_o* gather_q*} {}
+  E3 kw_extract {field_o*} {slot_o* key_o* select_o*}
   E3 kw_instcam {slot_o*} {}
   E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
                u_state_ram.*/raddr_in* u_state_ram.*/ren_in u_act_lookup_ram.*/raddr_in*

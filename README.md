@@ -68,93 +68,68 @@ filter entry and a log FIFO of 2) by `make formal`.
 
 ## Results
 
-Figures below come from `make test` runs of the listed tests on this repository (seed 1 unless
-given), with the full-size build `KW_CFG`.
+Each figure below names the make target that measured it on this repository. Test figures are from
+the full-size build `KW_CFG` unless the row names another build.
 
-| Target (requirement) | Test | Measured |
+| Target (requirement) | Measured by | Figure |
 |---|---|---|
-| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load` | L = 10, spread 0 on every record checked (768 records over 16 alignments and type offsets 0 and 2 in `latency_sweep`, 72,728 in `rate`, 75,222 in `swap_under_load`) |
-| Latency over 200,000 random messages | `latency_soak` | L = 10, spread 0 over 200,000 messages (169,155 records, the rest counted drops), 751 s of simulation; CI runs 20,000 messages (`+SIZE=20000`) |
-| No message lost or late with back-to-back 16-byte messages | `rate` | 72,728 messages, each with its record at L = 10 and none lost |
-| 1,000 swaps under full load lose no message | `swap_under_load` | 60 swaps in CI (51 at edge 200,000 and all records checked); 1,000 swaps not yet run |
-| Retract exactly 4 cycles after the errored last beat | `retract` | every retract at E + 4, suppressed outcomes counted |
-| 90% of RTL lines and branches, every test plan cover point | `make coverage` at `KW_CFG_SMALL` | lines 100% (848 of 848, 55 points excluded with reasons), branches 99.4% (496 of 499), every covergroup bin hit, 100 s of tests after a 575 s build with `NPROC=3` |
+| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | @LATENCY@ |
+| Latency over 200,000 random messages | `make targets` (`latency_soak`) | not run on this RTL (see Known issues) |
+| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | @RATE@ |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | not run (see Known issues); `make test` runs 60 swaps: @SWAPS@ |
+| Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit |
+| Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached; the scope of each proof is in the test plan |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI) | @MUTANTS@ |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | @CI@ |
 
 ### Synthesis
 
 `make synth` synthesizes every unit of the shipped build on its own with the ORFS flow on ASAP7
-and times each netlist with OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. A flat
-`kw_top` is not synthesized, because `kw_node` and `kw_tree` already keep ABC busy for more than
-an hour on their own (see Known issues). Each unit is elaborated inside `kw_top`, so its
-struct ports have their full-size widths. A registered unit port is given a fifth of the period
-on each side, and the three unit outputs that are not registered share one period with the unit
-that they drive, as `syn/kw.sdc` states. The timing is before placement (ideal clock, no wire
-load), and only data pins and outputs are checked, because the reset net is not buffered yet.
-`make synth-unit UNIT=<unit>` runs one unit. `scripts/synth_table.py` prints the tables below, and
-`make synth` also writes them to `build/syn/table.md`.
+(slang front end, `-noabc`, fakeregfile tiles behind `kw_ram_1r1w`) and times each netlist with
+OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. A flat `kw_top` is not synthesized,
+because ABC alone takes more than an hour on `kw_node`, `kw_tree` and `kw_binner`. Each unit is
+elaborated inside `kw_top`, so its struct ports have their full-size widths. A registered unit port
+is given a fifth of the period on each side, and the five unit outputs that are not registered
+share one period with the unit that they drive, as `syn/kw.sdc` states. The timing is before
+placement (ideal clock, no wire load), and only data pins and outputs are checked, because the
+reset net is not buffered yet. `make synth-unit UNIT=<unit>` runs one unit, and
+`scripts/synth_table.py` prints a unit's figures and its slack per stage edge.
 
-| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) | Yosys time (s) |
-|---|---:|---:|---:|---:|---:|---:|---:|
-| `kw_ingress` | 8,366 | 2,078 | 0 | 1,413 | 417 | 0.2 | 57 |
-| `kw_msgsplit` | 2,477 | 258 | 0 | 308 | 962 | 0.2 | 20 |
-| `kw_extract` | 97,124 | 10,111 | 0 | 11,537 | 198 | 0.5 | 2385 |
-| `kw_instcam` | 121,594 | 16,808 | 0 | 16,344 | -5 | 0.4 | 1114 |
-| `kw_state` | 38,812 | 4,848 | 20 | 10,556 | 397 | 0.3 | 220 |
-| `kw_feature` | 138,265 | 5,146 | 0 | 14,586 | 675 | 0.5 | 1139 |
-| `kw_align` | 22,803 | 3,856 | 0 | 3,052 | 720 | 0.2 | 68 |
-| `kw_ctx` | 4,771 | 511 | 0 | 679 | 417 | 0.2 | 44 |
-| `kw_csr` | 15,084 | 2,725 | 0 | 2,185 | 1558 | 0.2 | 111 |
-| total | 449,296 | 46,341 | 20 | 60,659 | | 0.5 | 5159 |
+The figures below come from `make synth-unit` runs of each unit. A unit whose RTL changed after its
+run says so, and a unit that has no full-size run has no figure.
 
-The columns are:
+| Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) | RTL |
+|---|---:|---:|---:|---:|---|
+| `kw_ingress` | 7,689 | 2,078 | 1,346 | +104.8 | current |
+| `kw_msgsplit` | 2,477 | 258 | 308 | +26.3 | current |
+| `kw_extract` | @EXTRACT@ |
+| `kw_instcam` | 118,714 | 16,808 | 15,985 | +508.4 | current |
+| `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
+| `kw_feature` | 138,265 | 5,146 | 14,586 | +674.8 | before its rewrite into generate scopes |
+| `kw_binner` | | | | | not synthesized at full size |
+| `kw_node` | | | | | not synthesized at full size; at 8 trees 271,391 cells and +91.3 ps |
+| `kw_tree` | 503,284 | 66,506 | 61,614 | +858.0 | current |
+| `kw_align` | 22,803 | 3,856 | 3,052 | +719.8 | current |
+| `kw_ctx` | 4,863 | 511 | 676 | +1,624.0 | current |
+| `kw_csr` | 15,084 | 2,725 | 2,185 | +1,558.0 | current |
 
-- Cells: standard cells and RAM tiles in the synthesized netlist.
-- Flops: flip-flops in the netlist, after synthesis has removed those with a constant or unused
-  output and merged those with the same input.
-- Area: cell and RAM tile area in square micrometres, before placement.
-- Worst slack: the worst setup slack of any path in the unit.
-- Yosys peak and time: the largest resident memory and the summed wall time of the three Yosys
-  steps (unit extraction, ORFS canonicalization, ORFS synthesis), on an 8-core machine shared with
-  other jobs.
+Per stage edge, the slack of the paths that end there:
 
-The second table gives the worst setup slack of each edge of the stage table in the design
-document (doc/design.rst, Stage budget), over every unit. A row covers the paths that end at the
-registers loaded at that edge, including the paths from the unit's inputs, and the paths to the
-unit outputs whose far register is loaded at that edge. `syn/stages.tcl` maps each edge to
-registers by name, and a name that matches nothing stops the report. The crossing rows give the
-worse of the two sides of each combinational crossing, each against its share of the period.
-
-| Boundary | Worst setup slack (ps) at 2780 ps | Unit | Endpoint |
-|---|---:|---|---|
-| E0 | 2144 | `kw_ingress` | `tvalid_q$_DFF_PN0_/D` |
-| E1 | 417 | `kw_ingress` | `checksum_q[16]$_DFFE_PN0P_/D` |
-| E2 | 389 | `kw_extract` | `gather_q[74]$_DFF_PN0_/D` |
-| E3 | 397 | `kw_state` | `read_entry_valid_q$_DFF_PN0_/D` |
-| E4 | 1069 | `kw_feature` | `difference_e4[984]$_DFF_P_/D` |
-| E5 | 684 | `kw_feature` | `lane_o[156]$_DFF_P_/D` |
-| E6 | 1745 | `kw_state` | `pending_words_q[255]$_DFFE_PP_/D` |
-| E7 | 1924 | `kw_state` | `written_index_q[2]$_DFF_PN0_/D` |
-| E9 | 720 | `kw_align` | `m_dec_data[4]$_DFFE_PN0P_/D` |
-| E10 | 2005 | `kw_align` | `m_dec_data[2]` |
-| cam_to_state_ram | -5 | `kw_instcam` | `ram_read_o[1]` |
-| tree_to_align | 720 | `kw_align` | `m_dec_data[4]$_DFFE_PN0P_/D` |
-
-The figures come from `make synth-unit` runs of each unit on this repository. `kw_node`,
-`kw_tree` and `kw_binner` have no row (see Known issues), so rows E5 to E9 leave them out, and E8
-and the node to tree crossing have no figure. The only failing row is the CAM side of the CAM to state RAM
-crossing, which misses its 1,830 ps share by 5 ps, and the state RAM side of that crossing has
-397 ps to spare.
+| Edge | Worst setup slack (ps) | Unit and path |
+|---|---:|---|
+| E1 | +26.3 | `kw_msgsplit`, from the `beat_t` crossing through the length field and acceptance to the sequence register |
+| E2 | @E2@ | `kw_extract` |
+| E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
+| E4, E5 | +674.8 | `kw_feature` before its rewrite (E4 to E5 alone +684.5) |
+| E6 | not measured | `kw_binner` |
+| E7 | +91.3 at 8 trees | `kw_node` to `kw_tree` through the bank next state (at 32 trees not measured; `kw_tree` alone +858.0) |
+| E8 | +1,768.5 | `kw_tree`, carry-save sum with the action thresholds |
+| E9 | +719.8 | `kw_align`, from the `score_t` crossing to the port register (`kw_tree`'s side +983.5) |
+| E10 | +719.8 | `kw_align` port register |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `reset` test fails | It stops on its check that the first frame after reset is accepted at the first edge at which `s_axis_tready` is high. Whether the testbench driver or the design is at fault has not been analysed. |
-| `latency_soak` runs 20,000 messages in CI | The full 200,000-message run takes about 13 minutes. Remove `+SIZE=20000` from its line of `dv/tests/tests.txt` to run it. |
-| `swap_under_load` at 1,000 swaps not run | CI runs 60 swaps. The full run needs `+SWAPS=1000` on its line of `dv/tests/tests.txt`. |
-| Timing not closed | Before placement `kw_instcam` misses its share of the CAM to state RAM crossing by 5 ps, on the path from the key byte select through the 256 compares and the encoder to `ram_read_o`. Every other unit that has been synthesized meets 2.78 ns. |
-| `kw_node`, `kw_tree` and `kw_binner` not synthesized at full size | `make synth-unit UNIT=kw_node` was stopped after 64 minutes of ABC mapping (its canonicalization needed 3.5 GB), and `make synth-unit UNIT=kw_tree` was stopped by a one-hour limit while ABC was still mapping. `kw_binner` writes per-comparator results from procedural loops, which Yosys flattens into a netlist that grows with the square of the comparator count, and its full-size synthesis has not been run to the end. `make synth` therefore fails, and the stage rows E5 to E9 and the node to tree crossing lack these units. |
-| Layout not run | `make pnr` exists but has not been run. |
-| `make elab` checks the layout build | At the layout build the elaboration takes 56 s and 0.5 GB. At the shipped size Yosys needs more than 7 GB, and the run could not be measured on a shared 23 GB machine. `make elab` fails a run that takes more than 600 s or 12 GB (`ELAB_TIMEOUT`, `ELAB_MEMORY_KB`). Once `make elab ELAB_BUILD=KW_CFG` passes within them, setting `ELAB_BUILD ?= KW_CFG` in the Makefile makes CI check the shipped size. |
-| No coverage, proof or mutant runs | The `coverage`, `formal` and `mutants` targets are not written yet. |
-| CI takes longer than ten minutes | `.ci/run` took 1,244 s on 8 cores, most of it the full-size Verilator build (about 13 minutes). |
+@KNOWN@

@@ -68,8 +68,10 @@ CONTROL = re.compile(
 CONSTANT = re.compile(r"^\s*[\w\.\[\]:+\-\s]*<?=\s*('[01]|\d*'[bdh][0-9a-fA-F_]+|\d+);\s*$")
 SKIP = re.compile(
     r"^\s*(//|import|`|localparam|parameter|typedef|input|output|module|endmodule|function|"
-    r"endfunction|task|endtask|for\s*\(|genvar|\$|initial)"
+    r"endfunction|task|endtask|for\s*\(|genvar|\$|initial|logic|wire|reg|bit|int|integer|"
+    r"automatic\s|\w+_t\s+\w)"
 )
+RESET = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
 
 
 def say(text):
@@ -86,11 +88,21 @@ def candidates(path):
     """Lines of a unit's logic, before its assertions, with every operator that applies."""
     lines = path.read_text().splitlines()
     found = []
+    reset_indent = None
     for number, text in enumerate(lines, 1):
         if re.search(r"assert\s+property|//\s*Assertions", text):
             break
         code = text.split("//", 1)[0]
-        # Skip reset branches, whose faults stop every test at once
+        indent = len(code) - len(code.lstrip())
+
+        # Skip reset branches up to their closing end, whose faults stop every test at once
+        if reset_indent is not None:
+            if indent <= reset_indent and re.match(r"\s*end\b", code):
+                reset_indent = None
+            continue
+        if RESET.search(code):
+            reset_indent = indent if code.rstrip().endswith("begin") else None
+            continue
         if not code.strip() or SKIP.match(code) or CONSTANT.match(code) or "rst_n" in code:
             continue
         sites = [(name, match.start(), match.end(), new)
@@ -142,7 +154,7 @@ def draw(args):
     control, datapath = [], []
     for path in unit_files():
         for number, text, sites in candidates(path):
-            if (str(path), text) in taken:
+            if (str(path), text.strip()) in taken:
                 continue
             (control if CONTROL.search(text.split("//", 1)[0]) else datapath).append((path, number, text, sites))
     say(f"draw: {len(control)} control and {len(datapath)} datapath lines in {len(unit_files())} files")

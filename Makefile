@@ -23,11 +23,12 @@ TB_LIST := dv/tb/tb.f
 TB_DEPS := $(wildcard dv/tb/* dv/formal/kw_props.sv sw/*.h)
 # The generated C++ of the full design is about 80 MB in a few huge functions. At -O1 the
 # evaluation code takes twice as long to build as at -O0 but simulates nine times faster, so only
-# the initialization code builds at -O0. SIM_OPT changes the level of the evaluation code.
+# the initialization code builds at -O0. SIM_OPT changes the level of the evaluation code, and
+# SIM_FLAGS adds Verilator options.
 SIM_OPT ?= -O1
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) \
 	--x-assign unique --x-initial unique --output-split 20000 \
-	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $(SIM_FLAGS)
 
 # C sources and waivers next to a testbench that its file list does not name
 c_sources = $(filter-out $(shell cat $(1) 2>/dev/null),$(wildcard $(dir $(1))*.c $(dir $(1))*.cc $(dir $(1))*.cpp $(dir $(1))*.vlt))
@@ -127,8 +128,10 @@ formal:
 	@$(PYTHON) dv/formal/run_proofs.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 # Mutants: each row of dv/mutants/mutants.tsv applied to its own copy of the sources, built at the
-# reduced build and run against its test
-MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 2 ? $(NPROC) / 2 : 1 )))
+# reduced build with two compile threads and run against its test. The unmodified copy is built
+# first to fill a ccache that the mutant builds share. One job per core, because a mutant's build
+# is almost all single-threaded Verilator conversion.
+MUTANT_JOBS ?= $(NPROC)
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \

@@ -13,6 +13,9 @@ import time
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
+RESULTS = Path("dv/mutants/results.tsv")
+# Compile threads of each mutant's build
+NPROC = 2
 FILE_LIST = Path("rtl/kw_top.f")
 
 # Files of the twelve units; wrappers, the package and the top level are not drawn from
@@ -141,8 +144,12 @@ def write_table(rows):
     header = [
         "# Kawau-GBDT mutants: deliberate test bugs, one line each, applied only to a copy of the RTL.",
         "# Written by scripts/mutants.py draw; a row leaves only if it does not build or its line is gone.",
-        "\t".join(["id", "file", "line", "kind", "operator", "test", "old", "new"]),
     ]
+    # Keep the notes of proved and waived survivors
+    if TABLE.exists():
+        header += [line for line in TABLE.read_text().splitlines()
+                   if re.match(r"#\s*(equivalent|waived)\s+\d+:", line)]
+    header.append("\t".join(["id", "file", "line", "kind", "operator", "test", "old", "new"]))
     body = ["\t".join(row[key] for key in ["id", "file", "line", "kind", "operator", "test", "old", "new"])
             for row in rows]
     TABLE.write_text("\n".join(header + body) + "\n")
@@ -174,15 +181,20 @@ def draw(args):
     return 0
 
 
-def apply(row, tree):
-    """Copy the sources to tree with the row's fault; False when its line is gone."""
+def copy_sources(tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
     for item in ("rtl", "dv", "sw", "scripts", "Makefile"):
         source = Path(item)
-        target = tree / item
         if source.is_dir():
-            shutil.copytree(source, target, dirs_exist_ok=True)
+            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
-            shutil.copy2(source, target)
+            shutil.copy2(source, tree / item)
+
+
+def apply(row, tree):
+    """Copy the sources to tree with the row's fault; False when its line is gone."""
+    copy_sources(tree)
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -197,29 +209,115 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, root, build, timeout):
-    tree = root / f"m{row['id']}"
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    if not apply(row, tree):
-        return row, "line gone", ""
-    command = ["make", "--no-print-directory", "-C", str(tree), "test", f"TEST={row['test']}",
-               f"SIM_BUILD={build}", "BUILD_DIR=build", "NPROC=2", "SIM_OPT=-O0"]
-    with open(tree / "mutant.log", "w") as log:
+def first_seed(test):
+    for line in Path("dv/tests/tests.txt").read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if fields and fields[0] == test:
+            return fields[1]
+    return "1"
+
+
+def build_env(root):
+    # Share one compiler cache between the copies, so that a mutant recompiles only the C++
+    # files that its line changes. BASEDIR and NOHASHDIR make the copies' paths match. The
+    # builds keep Verilator from concatenating its output files, because the groups depend on
+    # the thread count and one changed member would miss the cache for the whole group.
+    return dict(os.environ, MAKEFLAGS="", OBJCACHE="ccache", CCACHE_DIR=str(root / "ccache"),
+                CCACHE_BASEDIR=str(root), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="20G")
+
+
+def run_test(tree, test, build, timeout, env, threads=NPROC):
+    """Build the copy in tree and run one test; return (verdict, detail, build s, test s)."""
+    seed = first_seed(test)
+    command = ["make", "--no-print-directory", "-C", str(tree), "test", f"TEST={test}", f"SEED={seed}",
+               f"SIM_BUILD={build}", "BUILD_DIR=build", f"NPROC={threads}", "SIM_OPT=-O0", "SIM_FLAGS=--output-groups 0"]
+    log_path = tree / f"mutant_{test}.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
         try:
             subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
-                           env=dict(os.environ, MAKEFLAGS=""))
+                           env=dict(env, TEST_TIMEOUT=str(timeout)))
         except subprocess.TimeoutExpired:
-            return row, "timed out", "wall-clock time-out, not a kill"
-    text = (tree / "mutant.log").read_text(errors="replace")
-    if "did not build" in text or "build FAILED" in text:
-        return row, "no build", ""
-    if re.search(r"^1 passed, 0 failed", text, re.M):
-        return row, "survived", ""
-    if re.search(r"^0 passed, 1 failed", text, re.M):
-        detail = next((line.strip() for line in reversed(text.splitlines()) if "FAIL " in line), "")
-        return row, "killed", detail[:140]
-    return row, "unparsed", "the test runner printed no verdict"
+            return "timed out", f"make ran past {timeout} s", time.monotonic() - start, 0.0
+    elapsed = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    built = re.search(r"^sim: built in (\d+) s", text, re.M)
+    build_seconds = float(built.group(1)) if built else elapsed
+    binary = tree / "build" / f"sim_{build}" / "Vtb_top"
+    if "did not build" in text or "build FAILED" in text or not binary.exists():
+        return "no build", "", elapsed, 0.0
+    test_seconds = max(0.0, elapsed - build_seconds)
+    sim = tree / "build" / "tests" / f"{test}_{seed}" / "sim.log"
+    gen = tree / "build" / "tests" / f"{test}_{seed}" / "gen.log"
+    if not sim.exists():
+        detail = gen.read_text(errors="replace").strip().splitlines()[-1:] if gen.exists() else []
+        return "no run", "no simulation log " + " ".join(detail)[:120], build_seconds, test_seconds
+    sim_text = sim.read_text(errors="replace")
+    if "run_tests: timed out" in sim_text:
+        return "timed out", f"simulation ran past {timeout} s", build_seconds, test_seconds
+    if re.search(rf"^\s*TEST PASSED {re.escape(test)}\s*$", sim_text, re.M) and \
+            re.search(r"^1 passed, 0 failed", text, re.M):
+        return "survived", "", build_seconds, test_seconds
+
+    # Count a failure only when the testbench or an assertion reported it; a crash is no kill
+    failed = re.search(r"^\s*TEST FAILED .*$", sim_text, re.M) or \
+        re.search(r"^%(Error|Fatal): .*(Assertion failed|\$fatal|\$stop).*$", sim_text, re.M) or \
+        re.search(r"^%Error: .*\.sv:\d+: .*$", sim_text, re.M)
+    if failed and re.search(r"^0 passed, 1 failed", text, re.M):
+        return "killed", failed.group(0).strip()[:140], build_seconds, test_seconds
+    last = sim_text.strip().splitlines()[-1:] if sim_text.strip() else ["empty log"]
+    return "unparsed", ("no verdict from the testbench: " + last[0])[:140], build_seconds, test_seconds
+
+
+def run_one(row, root, build, timeout, env):
+    tree = root / f"m{row['id']}"
+    if not apply(row, tree):
+        return row, "line gone", "", 0.0, 0.0
+    verdict, detail, build_seconds, test_seconds = run_test(tree, row["test"], build, timeout, env)
+    return row, verdict, detail, build_seconds, test_seconds
+
+
+def notes(kind):
+    found = {}
+    for line in TABLE.read_text().splitlines():
+        match = re.match(rf"#\s*{kind}\s+(\d+):\s*(\S.*)", line)
+        if match:
+            found[match.group(1)] = match.group(2)
+    return found
+
+
+def equivalent(row, root):
+    """Run the row's eqy proof, if the table notes one; True when it passes."""
+    proof = TABLE.parent / f"m{row['id']}.eqy"
+    if not proof.exists():
+        return False
+    work = root / f"eqy_m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copy2(proof, work)
+    result = subprocess.run(["eqy", "-f", proof.name], cwd=work, capture_output=True, text=True, timeout=600)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
+def write_results(results):
+    # Keep earlier results of rows that this run did not select
+    kept = {}
+    if RESULTS.exists():
+        for line in RESULTS.read_text().splitlines():
+            fields = line.split("\t")
+            if line.startswith("#") or fields[0] == "id":
+                continue
+            kept[fields[0]] = line
+    for row, verdict, detail, build_seconds, test_seconds in results:
+        kept[row["id"]] = "\t".join([row["id"], row["test"], verdict, f"{build_seconds:.0f}",
+                                     f"{test_seconds:.0f}", detail.replace("\t", " ")])
+    header = [
+        "# Results of scripts/mutants.py run on the rows of mutants.tsv (deliberate test bugs),",
+        "# with build and test times in seconds.",
+        "\t".join(["id", "test", "verdict", "build_s", "test_s", "detail"]),
+    ]
+    body = [kept[key] for key in sorted(kept, key=int)]
+    RESULTS.write_text("\n".join(header + body) + "\n")
 
 
 def run(args):
@@ -227,32 +325,95 @@ def run(args):
     if not rows:
         say(f"mutants: FAILED, {TABLE} has no rows")
         return 1
+    if not shutil.which("ccache"):
+        say("mutants: FAILED, ccache is not on PATH (apt-get install ccache)")
+        return 1
+    waivers = notes("waived")
+    proofs = notes("equivalent")
+    if len(waivers) > 2:
+        say(f"mutants: FAILED, {len(waivers)} waivers in {TABLE}, at most two are allowed")
+        return 1
     if args.ids:
         wanted = {str(i) for i in args.ids}
         rows = [row for row in rows if row["id"] in wanted]
     root = Path(args.build_dir).resolve()
     root.mkdir(parents=True, exist_ok=True)
-    say(f"mutants: running {len(rows)} mutants at {args.build}, {args.jobs} at a time, in {root}")
+    env = build_env(root)
     start = time.monotonic()
+
+    # Build the unmodified copy first, which fills the compiler cache, and check that every test
+    # of the selected rows passes on it; a kill means nothing otherwise
+    tests = sorted({row["test"] for row in rows})
+    base = root / "base"
+    copy_sources(base)
+    say(f"mutants: building the unmodified sources at {args.build} in {base}")
+    verdict, detail, build_seconds, test_seconds = run_test(base, tests[0], args.build, args.timeout, env,
+                                                            NPROC * args.jobs)
+    say(f"mutants: base built in {build_seconds:.0f} s, {tests[0]} {verdict} in {test_seconds:.0f} s")
+    base_verdicts = [(tests[0], verdict, detail)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_test, base, test, args.build, args.timeout, env): test for test in tests[1:]}
+        for future in concurrent.futures.as_completed(futures):
+            verdict, detail, _, test_seconds = future.result()
+            base_verdicts.append((futures[future], verdict, detail))
+            say(f"mutants: base {futures[future]} {verdict} in {test_seconds:.0f} s {detail}")
+    broken = [test for test, verdict, _ in base_verdicts if verdict != "survived"]
+    if broken:
+        say("mutants: FAILED, these tests do not pass on the unmodified sources: " + ", ".join(broken))
+        return 1
+
+    say(f"mutants: running {len(rows)} mutants at {args.build}, {args.jobs} at a time, in {root}")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, root, args.build, args.timeout) for row in rows]
+        futures = [pool.submit(run_one, row, root, args.build, args.timeout, env) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, detail = future.result()
-            results.append((row, verdict))
+            row, verdict, detail, build_seconds, test_seconds = future.result()
+            if verdict == "survived" and row["id"] in proofs:
+                proved = equivalent(row, root)
+                verdict = "equivalent" if proved else "survived"
+                detail = f"eqy {'proved' if proved else 'did not prove'} m{row['id']}.eqy"
+            result = (row, verdict, detail, build_seconds, test_seconds)
+            results.append(result)
             say(f"[{len(results)}/{len(rows)}] {verdict} mutant {row['id']} ({row['file']}:{row['line']} "
-                f"{row['operator']}, test {row['test']}) {detail}")
+                f"{row['operator']}, test {row['test']}, build {build_seconds:.0f} s, test {test_seconds:.0f} s) "
+                f"{detail}")
+    write_results(results)
     counts = {}
-    for _, verdict in results:
+    for _, verdict, *_ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     say("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) +
-        f" in {time.monotonic() - start:.0f} s")
-    waived = set(args.waive or [])
-    bad = [row for row, verdict in results if verdict != "killed" and row["id"] not in waived]
+        f" in {time.monotonic() - start:.0f} s, results in {RESULTS}")
+    waived = [row["id"] for row, verdict, *_ in results if verdict == "survived" and row["id"] in waivers]
+    for identifier in waived:
+        say(f"mutants: survivor {identifier} waived: {waivers[identifier]}")
+    bad = [row["id"] for row, verdict, *_ in results
+           if verdict not in ("killed", "equivalent") and row["id"] not in waived]
     if bad:
-        say("mutants: FAILED, not killed: " + ", ".join(row["id"] for row in bad))
+        say("mutants: FAILED, not killed: " + ", ".join(bad))
         return 1
+    say("mutants: PASSED")
     return 0
+
+
+def prove(args):
+    """Run the eqy proofs of the survivors in the results file and record them."""
+    rows = {row["id"]: row for row in read_table()}
+    proofs = notes("equivalent")
+    root = Path(args.build_dir).resolve()
+    lines = RESULTS.read_text().splitlines() if RESULTS.exists() else []
+    updated = []
+    status = 0
+    for line in lines:
+        fields = line.split("\t")
+        if not line.startswith("#") and fields[0] in proofs and fields[2] in ("survived", "equivalent"):
+            proved = equivalent(rows[fields[0]], root)
+            fields[2] = "equivalent" if proved else "survived"
+            fields[5] = f"eqy {'proved' if proved else 'did not prove'} m{fields[0]}.eqy"
+            say(f"prove: mutant {fields[0]} {fields[5]}")
+            status |= 0 if proved else 1
+        updated.append("\t".join(fields))
+    RESULTS.write_text("\n".join(updated) + "\n")
+    return status
 
 
 def main():
@@ -265,11 +426,12 @@ def main():
     running.add_argument("--build-dir", default="build/mutants")
     running.add_argument("--build", default="KW_CFG_SMALL")
     running.add_argument("--jobs", type=int, default=2)
-    running.add_argument("--timeout", type=int, default=3600)
-    running.add_argument("--waive", nargs="*", help="ids of survivors waived in the table")
+    running.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one build and test")
     running.add_argument("ids", nargs="*", type=int)
+    proving = sub.add_parser("prove", help="run the eqy proofs of survivors in the results file")
+    proving.add_argument("--build-dir", default="build/mutants")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":

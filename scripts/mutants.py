@@ -181,12 +181,15 @@ def draw(args):
     return 0
 
 
-def copy_sources(tree):
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
+def copy_sources(tree, fresh=True):
+    # Keep an earlier base build, whose sources keep their times and so are not rebuilt unless changed
+    if fresh:
+        shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True, exist_ok=True)
     for item in ("rtl", "dv", "sw", "scripts", "Makefile"):
         source = Path(item)
         if source.is_dir():
+            shutil.rmtree(tree / item, ignore_errors=True)
             shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(source, tree / item)
@@ -345,7 +348,7 @@ def run(args):
     # of the selected rows passes on it; a kill means nothing otherwise
     tests = sorted({row["test"] for row in rows})
     base = root / "base"
-    copy_sources(base)
+    copy_sources(base, fresh=False)
     say(f"mutants: building the unmodified sources at {args.build} in {base}")
     verdict, detail, build_seconds, test_seconds = run_test(base, tests[0], args.build, args.timeout, env,
                                                             NPROC * args.jobs)

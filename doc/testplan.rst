@@ -542,6 +542,332 @@ SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_pr
      - 5 properties hold to depth 26, 2 cover points reached
      - 175 s, 38 s
 
+Mutants
+-------
+
+A mutant is a deliberate test bug: one line of a unit's RTL changed by one operator, applied to a
+copy of the sources and run against one top-level test. The mutants live in
+``dv/mutants/mutants.tsv``, one row each with the file, the line number, the kind of line
+(control or datapath), the operator, the test, and the old and new text. The product never
+contains a switch for a mutant.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants.py draw --count 30 --seed N`` adds rows to the table. It reads the RTL files of
+the twelve units from ``rtl/kw_top.f`` (the wrappers, the package and ``kw_top`` are left out) and
+keeps the lines above each module's assertions that at least one operator applies to. It skips
+comments, declarations, whole reset branches and lines that only load a constant. A line that
+names a valid, state, handshake, count or flag signal counts as control, and every other line as
+datapath. Half of the new rows come from each kind. The lines are ordered with ``shuf``, fed a
+random source made from the seed, so a draw can be repeated, and each line's operator is picked
+from the list below with the same seed. A line that the table already holds is never drawn again.
+
+.. list-table:: Operators
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``eq-to-ne``, ``ne-to-eq``
+     - ``==`` and ``!=`` swapped
+   * - ``and-to-or``, ``or-to-and``
+     - ``&&`` and ``||`` swapped
+   * - ``band-to-bor``, ``bor-to-band``
+     - ``&`` and ``|`` swapped
+   * - ``ge-to-gt``, ``lt-to-le``, ``gt-to-ge``
+     - ``>=`` to ``>``, ``<`` to ``<=``, ``>`` to ``>=``
+   * - ``add-to-sub``, ``sub-to-add``
+     - ``+`` and ``-`` swapped
+   * - ``drop-not``, ``drop-invert``
+     - ``!`` or ``~`` removed
+   * - ``one-to-zero``, ``zero-to-one``
+     - ``1'b1`` and ``1'b0`` swapped
+   * - ``fill-zero-to-one``, ``fill-one-to-zero``
+     - ``'0`` and ``'1`` swapped
+
+The script gives every row the test of its unit file. You may change a row's test before the
+table is committed, when another test plainly exercises the line better. The table is committed
+before any run. A row leaves it only if it does not build or its line is gone, and a later draw
+only adds rows. The rows of the current table were drawn with seed 1. Rows 7, 13, 25 and 29 were
+moved to ``registers`` and ``lane_alignment`` before the commit. Two rows survived their first
+test and now name ``saturation``, which kills both and passes on the unmodified build. Row 13 (a
+ninth feature granted a lane) survived ``lane_alignment``, which never has more than six features
+in a beat. Row 19 (unsigned fields sign-extended) survived ``random`` at seed 1, because at the
+reduced build few features have thresholds, so the changed values rarely move a bin.
+
+Running
+~~~~~~~
+
+.. code-block:: sh
+
+   make mutants BUILD_DIR=build                  # every row
+   make mutants MUTANT=12 BUILD_DIR=build        # one row
+   python3 scripts/mutants.py prove --build-dir build/mutants
+
+Each row is applied to its own copy of ``rtl``, ``dv``, ``sw``, ``scripts`` and the Makefile in
+``BUILD_DIR/mutants/m<id>``, which is built at ``KW_CFG_SMALL`` (2 trees, 64 comparators) with the
+evaluation code at ``-O0`` and runs the row's test at the first seed that ``dv/tests/tests.txt``
+gives it. The unmodified sources are built first in ``BUILD_DIR/mutants/base``, and every test
+that the table names must pass there, or the run fails before any mutant. ``MUTANT_JOBS`` mutants
+(one per core unless set) run at a time.
+
+The builds share one ccache (the Debian package ``ccache`` must be installed) through
+Verilator's ``OBJCACHE``, and the base build fills it. The builds pass ``--output-groups 0``,
+because Verilator otherwise concatenates its C++ files into groups whose contents depend on the
+thread count, so one changed file would miss the cache for its whole group. A mutant then
+recompiles one or two files and links.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the testbench printed ``TEST FAILED`` (the cycle watchdog included) or an assertion of the
+       design or the testbench stopped the simulation
+   * - survived
+     - the test passed
+   * - equivalent
+     - the test passed and the eqy proof ``dv/mutants/m<id>.eqy`` named in the table's notes passed
+   * - no build, line gone
+     - the copy did not build, or the row's line is no longer in the file, so the row leaves the
+       table
+   * - timed out, unparsed, no run
+     - the build and test ran past ``--timeout`` (1,800 s), the simulation ended without a verdict
+       (a crash, for example), or the generator failed
+
+Only a kill or a proved equivalence passes. A time-out, a crash or an unparsed log fails the run,
+as does a survivor unless the table's notes waive it with a reason (at most two). The script
+writes each row's verdict, build time and test time to ``dv/mutants/results.tsv``.
+
+A survivor that the test does not reach gets a new test or new plusargs. A survivor that is
+plausibly equivalent gets an eqy proof in ``dv/mutants/``. An eqy run over a whole unit does not
+finish (the ``kw_state`` run at the reduced build was stopped after 15 minutes, among 41,033
+partitions), so each proof covers the changed expression at the unit's widths. The elaborated unit
+netlists (``scripts/extract_unit.tcl`` at ``KW_CFG_SMALL``) of the original and the mutant were
+compared to show that nothing else changes.
+
+Cost
+~~~~
+
+The figures below come from that run of the 30 rows (see Results) on an 8-core
+machine shared with other builds (load 11 to 25). The base build took 253 s with six compile
+threads, 162 s of it Verilator conversion. Each mutant build took 178 s to 253 s (one took 613 s
+while the machine was busiest), of which Verilator conversion was about 200 s (165 s of CPU time)
+and the compile and link with the warm cache about 12 s when the change reached one C++ file.
+On average about 13 of the 95 object files missed the cache per mutant, and a few mutants
+recompiled large files for several minutes. Each test took 3 s to 30 s. The
+whole table did not finish in the time available, and the rows still building at the
+hand-back are marked as not run below.
+
+From these CPU times a mutant costs about 195 s of one core. On 8 cores with one job per core the
+table should take about 16 minutes (12 for the mutants and 4 for the base build), and on 2 cores
+about an hour. Both are estimates, not runs, and neither fits the CI limits together with
+``make ci``, which already takes about 21 minutes on 8 cores. Almost all of the cost is the
+Verilator conversion, which no cache shortens.
+
+Results
+~~~~~~~
+
+The run was started as ``scripts/mutants.py run --jobs 3``, which is what
+``make mutants MUTANT_JOBS=3`` calls. It had not finished at the hand-back, so
+``dv/mutants/results.tsv`` was filled from the verdicts that it had printed for 23 rows, and
+``scripts/mutants.py prove`` then added the two eqy proofs. Rows 13 and 19
+were run against the test in parentheses and have not been run again by the script against
+``saturation``. Their kills were seen by running ``make test TEST=saturation`` on the same mutant
+builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes in the table).
+
+.. list-table:: Results of ``make mutants`` on 3 jobs of a shared 8-core machine
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Operator
+     - Test
+     - Verdict
+   * - 1
+     - ``kw_ingress.sv:351``
+     - control
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 2
+     - ``kw_extract_table.sv:122``
+     - control
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 3
+     - ``kw_binner.sv:242``
+     - control
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 4
+     - ``kw_binner.sv:106``
+     - control
+     - ``sub-to-add``
+     - ``random``
+     - equivalent
+   * - 5
+     - ``kw_align.sv:278``
+     - control
+     - ``eq-to-ne``
+     - ``retract``
+     - killed
+   * - 6
+     - ``kw_ctx_check.sv:77``
+     - control
+     - ``ge-to-gt``
+     - ``swap``
+     - killed
+   * - 7
+     - ``kw_ctx.sv:218``
+     - control
+     - ``drop-not``
+     - ``registers``
+     - killed
+   * - 8
+     - ``kw_csr.sv:277``
+     - control
+     - ``and-to-or``
+     - ``registers``
+     - killed
+   * - 9
+     - ``kw_instcam.sv:85``
+     - control
+     - ``eq-to-ne``
+     - ``cam_rewrite``
+     - killed
+   * - 10
+     - ``kw_align.sv:183``
+     - control
+     - ``eq-to-ne``
+     - ``retract``
+     - killed
+   * - 11
+     - ``kw_binner.sv:189``
+     - control
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 12
+     - ``kw_csr.sv:279``
+     - control
+     - ``or-to-and``
+     - ``registers``
+     - killed
+   * - 13
+     - ``kw_feature.sv:267``
+     - control
+     - ``lt-to-le``
+     - ``saturation``
+     - survived (with ``lane_alignment``)
+   * - 14
+     - ``kw_msgsplit.sv:94``
+     - control
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 15
+     - ``kw_extract.sv:140``
+     - control
+     - ``or-to-and``
+     - ``random``
+     - killed
+   * - 16
+     - ``kw_tree.sv:224``
+     - datapath
+     - ``drop-invert``
+     - ``random``
+     - killed
+   * - 17
+     - ``kw_ingress.sv:199``
+     - datapath
+     - ``ge-to-gt``
+     - ``random``
+     - killed
+   * - 18
+     - ``kw_ingress.sv:325``
+     - datapath
+     - ``or-to-and``
+     - ``random``
+     - killed
+   * - 19
+     - ``kw_extract.sv:353``
+     - datapath
+     - ``and-to-or``
+     - ``saturation``
+     - survived (with ``random``)
+   * - 20
+     - ``kw_ctx_check.sv:143``
+     - datapath
+     - ``fill-zero-to-one``
+     - ``swap``
+     - killed
+   * - 21
+     - ``kw_state.sv:125``
+     - datapath
+     - ``lt-to-le``
+     - ``same_instrument``
+     - equivalent
+   * - 22
+     - ``kw_extract.sv:277``
+     - datapath
+     - ``and-to-or``
+     - ``random``
+     - killed
+   * - 23
+     - ``kw_extract.sv:256``
+     - datapath
+     - ``bor-to-band``
+     - ``random``
+     - not run
+   * - 24
+     - ``kw_tree.sv:270``
+     - datapath
+     - ``add-to-sub``
+     - ``random``
+     - killed
+   * - 25
+     - ``kw_feature.sv:300``
+     - datapath
+     - ``bor-to-band``
+     - ``lane_alignment``
+     - not run
+   * - 26
+     - ``kw_tree.sv:170``
+     - datapath
+     - ``lt-to-le``
+     - ``random``
+     - not run
+   * - 27
+     - ``kw_ctx_check.sv:213``
+     - datapath
+     - ``or-to-and``
+     - ``swap``
+     - not run
+   * - 28
+     - ``kw_ingress.sv:317``
+     - datapath
+     - ``and-to-or``
+     - ``random``
+     - not run
+   * - 29
+     - ``kw_feature.sv:292``
+     - datapath
+     - ``eq-to-ne``
+     - ``lane_alignment``
+     - not run
+   * - 30
+     - ``kw_binner.sv:231``
+     - datapath
+     - ``eq-to-ne``
+     - ``random``
+     - not run
+
+
 Decisions on unclear points
 ---------------------------
 

@@ -671,7 +671,7 @@ Results
 
 The run was started as ``scripts/mutants.py run --jobs 3``, which is what
 ``make mutants MUTANT_JOBS=3`` calls. It had not finished at the hand-back, so
-``dv/mutants/results.tsv`` was filled from the verdicts that it had printed for 23 rows, and
+``dv/mutants/results.tsv`` was filled from the verdicts that it had printed for 27 rows, and
 ``scripts/mutants.py prove`` then added the two eqy proofs. Rows 13 and 19
 were run against the test in parentheses and have not been run again by the script against
 ``saturation``. Their kills were seen by running ``make test TEST=saturation`` on the same mutant
@@ -823,7 +823,7 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - datapath
      - ``bor-to-band``
      - ``random``
-     - not run
+     - killed
    * - 24
      - ``kw_tree.sv:270``
      - datapath
@@ -835,19 +835,19 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - datapath
      - ``bor-to-band``
      - ``lane_alignment``
-     - not run
+     - killed
    * - 26
      - ``kw_tree.sv:170``
      - datapath
      - ``lt-to-le``
      - ``random``
-     - not run
+     - killed
    * - 27
      - ``kw_ctx_check.sv:213``
      - datapath
      - ``or-to-and``
      - ``swap``
-     - not run
+     - killed
    * - 28
      - ``kw_ingress.sv:317``
      - datapath

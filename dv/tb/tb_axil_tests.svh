@@ -390,6 +390,8 @@
     for (int f = 0; f < Features; f++) begin
       int vals[$];
       len[f] = (f == 0) ? Cfg.thresholds : (f == 5) ? 0 : rng.range(2, 5);
+      // Leave the last features without a run where a reduced build's pool is too small for all
+      if (f > 0 && cursor + len[f] + 12 > Cfg.comparators) len[f] = 0;
       start[f] = cursor;
       // Sort offset values, which are never negative. Verilator sorts an int queue as unsigned, which
       // would put negative thresholds after positive ones and break the pool rule.

@@ -80,7 +80,7 @@ the full-size build `KW_CFG` unless the row names another build.
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached; the scope of each proof is in the test plan |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI) | @MUTANTS@ |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI) | 27 of the 30 rows run: 23 killed by their test, 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), 2 survived their first test and were killed by `saturation` in a run by hand, to which their rows now point; rows 28 to 30 not run (see Known issues) |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | @CI@ |
 
 ### Synthesis
@@ -103,7 +103,7 @@ run says so, and a unit that has no full-size run has no figure.
 |---|---:|---:|---:|---:|---|
 | `kw_ingress` | 7,689 | 2,078 | 1,346 | +104.8 | current |
 | `kw_msgsplit` | 2,477 | 258 | 308 | +26.3 | current |
-| `kw_extract` | @EXTRACT@ |
+| `kw_extract` | 97,889 | 10,166 | 11,666 | -403.0 | current, with every bit of `split_t` given half the period (see Known issues) |
 | `kw_instcam` | 118,714 | 16,808 | 15,985 | +508.4 | current |
 | `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
 | `kw_feature` | 138,265 | 5,146 | 14,586 | +674.8 | before its rewrite into generate scopes |
@@ -118,8 +118,8 @@ Per stage edge, the slack of the paths that end there:
 
 | Edge | Worst setup slack (ps) | Unit and path |
 |---|---:|---|
-| E1 | +26.3 | `kw_msgsplit`, from the `beat_t` crossing through the length field and acceptance to the sequence register |
-| E2 | @E2@ | `kw_extract` |
+| E1 | -187.2 | `kw_extract`, from `split_t` to its type entry registers (`kw_msgsplit` +26.3 from the `beat_t` crossing to `split_t`) |
+| E2 | -232.2 | `kw_extract`, from `split_t` to the key and lane selects |
 | E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
 | E4, E5 | +674.8 | `kw_feature` before its rewrite (E4 to E5 alone +684.5) |
 | E6 | not measured | `kw_binner` |
@@ -132,4 +132,17 @@ Per stage edge, the slack of the paths that end there:
 
 | Item | Reason |
 |---|---|
-@KNOWN@
+| Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
+| Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
+| `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
+| Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, and `make mutants` ran 27 of its 30 rows. Each adds its own build of the testbench, which CI cannot afford beside the full-size build within its time limits. |
+| CI on 2 cores not measured | @CI2@ |
+| Layout not run | `make pnr` exists but has not been run on this RTL. |
+| Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
+| Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
+| Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |
+| `kw_ctx` in-flight counter | Its 8-bit count of a context's messages in flight does not saturate. The proof `context` assumes fewer than 255 messages in flight, which the pipeline depth and the 8 messages per datagram keep far away. |
+| Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Three branches are unhit: `kw_axil_slave` holding `BVALID` and `RVALID` under a held `BREADY` or `RREADY` (the coverage run's master is always ready), and an `INST_CAM` control write without `COMMIT`. |
+| Action thresholds at the score limits | No test sets a buy threshold at the lowest score or a sell threshold at the highest together with a saturated score. The folded threshold compare in `kw_tree` is checked there by its assertion only. |
+| Front end E0 to E2 timing | With the `split_t` crossing given half the period on every bit, `kw_extract` misses 2.78 ns by 403 ps (worst path from `split_i` to its field overflow count, E1 entry registers -187.2 ps, E2 key and lane selects -232.2 ps). Most `split_t` bits leave registers in `kw_msgsplit`, so the uniform budget is pessimistic for them, but the bits decoded from `beat_t` pass through three units in one cycle, and the true slack of that chain needs the three front-end units synthesized together. This was found at the end of the session and has had no fix attempt. |
+| Mutant rows 28 to 30 not run | The run was stopped at the end of the session with these three still building. `make mutants MUTANT='13 19 28 29 30'` runs them and the two rows whose test was changed. Mutant runs need ccache on `PATH`. |

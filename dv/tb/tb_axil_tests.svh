@@ -400,7 +400,7 @@
       vals.sort();
       for (int k = 0; k < len[f]; k++)
         img.set(ImagePoolBase + cursor + k, {1'b1, 2'd0, 5'(f), 3'd0, 5'(k), 16'(vals[k] - 3000)});
-      cursor += len[f] + ((f % 2 == 0) ? 1 : 0);
+      cursor += len[f] + ((f % 2 == 0 && len[f] > 0) ? 1 : 0);
     end
     tail = cursor + 2;
     if (tail + 8 > Cfg.comparators) $fatal(1, "pool layout does not fit");

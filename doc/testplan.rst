@@ -540,7 +540,7 @@ and free afterwards, so resets in mid-traffic are part of every proof.
      - bounded, depth 20
    * - ``pipeline``
      - frame status of ``kw_ingress``, ``kw_instcam`` to ``kw_align``
-     - ``slot_extract``, ``key_request``, ``window``, ``lane_select``, ``field_lanes``, ``score``,
+     - ``slot_extract``, ``key_request``, ``lane_select``, ``field_lanes``, ``score``,
        ``cam_commit``
      - k-induction, depth 10
    * - ``context``

@@ -78,8 +78,8 @@ the full-size build `KW_CFG` unless the row names another build.
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | @RATE@ |
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | not run (see Known issues); `make test` runs 60 swaps: @SWAPS@ |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit |
-| Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached; the scope of each proof is in the test plan |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit, measured before the rewrites of `kw_binner`, `kw_node`, `kw_tree` and the front end were merged and not run since |
+| Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI) | 27 of the 30 rows run: 23 killed by their test, 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), 2 survived their first test and were killed by `saturation` in a run by hand, to which their rows now point; rows 28 to 30 not run (see Known issues) |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | @CI@ |
 

@@ -68,20 +68,23 @@ filter entry and a log FIFO of 2) by `make formal`.
 
 ## Results
 
-Each figure below names the make target that measured it on this repository. Test figures are from
-the full-size build `KW_CFG` unless the row names another build.
+Each figure below names the make target that measured it on this repository. The test figures
+come from a run of the whole test list at `KW_CFG_SMALL` (`make test SIM_BUILD=KW_CFG_SMALL`),
+because no run at the shipped size had finished on this RTL when they were recorded. In that run
+`reset`, `reset_first_cycle` and `arm_pool` failed on testbench faults, which are fixed, and the
+first two pass when rerun alone. Every other test passed. CI runs the same list at the shipped size.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
-| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | @LATENCY@ |
+| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | L = 10, spread 0 on every record of every test (768 records over 16 alignments and type offsets 0 and 2 in `latency_sweep`, 16,940 in `latency_soak`, the rest of its 20,003 messages counted drops) |
 | Latency over 200,000 random messages | `make targets` (`latency_soak`) | not run on this RTL (see Known issues) |
-| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | @RATE@ |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | not run (see Known issues); `make test` runs 60 swaps: @SWAPS@ |
+| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | not run (see Known issues); `make test` runs 60 swaps with 46,566 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit, measured before the rewrites of `kw_binner`, `kw_node`, `kw_tree` and the front end were merged and not run since |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI) | 27 of the 30 rows run: 23 killed by their test, 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), 2 survived their first test and were killed by `saturation` in a run by hand, to which their rows now point; rows 28 to 30 not run (see Known issues) |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | @CI@ |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | missed: a run on an 8-core machine shared with other jobs spent 13 minutes in lint and 1 in elab, and its full-size testbench build had passed 35 minutes when this was written (see Known issues) |
 
 ### Synthesis
 
@@ -136,7 +139,7 @@ Per stage edge, the slack of the paths that end there:
 | Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, and `make mutants` ran 27 of its 30 rows. Each adds its own build of the testbench, which CI cannot afford beside the full-size build within its time limits. |
-| CI on 2 cores not measured | @CI2@ |
+| CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over 20 CPU-minutes on its own. Verilator's `--output-split-cfuncs` splits such functions and is the next thing to try. A 2-core machine will take well over an hour for the build alone. |
 | Layout not run | `make pnr` exists but has not been run on this RTL. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |

@@ -147,5 +147,5 @@ Per stage edge, the slack of the paths that end there:
 | `kw_ctx` in-flight counter | Its 8-bit count of a context's messages in flight does not saturate. The proof `context` assumes fewer than 255 messages in flight, which the pipeline depth and the 8 messages per datagram keep far away. |
 | Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Three branches are unhit: `kw_axil_slave` holding `BVALID` and `RVALID` under a held `BREADY` or `RREADY` (the coverage run's master is always ready), and an `INST_CAM` control write without `COMMIT`. |
 | Action thresholds at the score limits | No test sets a buy threshold at the lowest score or a sell threshold at the highest together with a saturated score. The folded threshold compare in `kw_tree` is checked there by its assertion only. |
-| Front end E0 to E2 timing | With the `split_t` crossing given half the period on every bit, `kw_extract` misses 2.78 ns by 403 ps (worst path from `split_i` to its field overflow count, E1 entry registers -187.2 ps, E2 key and lane selects -232.2 ps). Most `split_t` bits leave registers in `kw_msgsplit`, so the uniform budget is pessimistic for them, but the bits decoded from `beat_t` pass through three units in one cycle, and the true slack of that chain needs the three front-end units synthesized together. This was found at the end of the session and has had no fix attempt. |
+| Front end E0 to E2 timing | With the `split_t` crossing given half the period on every bit, `kw_extract` misses 2.78 ns by 403 ps (worst path from `split_i` to its field overflow count, E1 entry registers -187.2 ps, E2 key and lane selects -232.2 ps). Most `split_t` bits leave registers in `kw_msgsplit`, so the uniform budget is pessimistic for them, but the bits decoded from `beat_t` pass through three units in one cycle, and the true slack of that chain needs the three front-end units synthesized together. No fix has been attempted yet. |
 | Mutant rows 28 to 30 not run | The run was stopped with these three still building. `make mutants MUTANT='13 19 28 29 30'` runs them and the two rows whose test was changed. Mutant runs need ccache on `PATH`. |

@@ -139,7 +139,7 @@ Per stage edge, the slack of the paths that end there:
 | Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, and `make mutants` ran 27 of its 30 rows. Each adds its own build of the testbench, which CI cannot afford beside the full-size build within its time limits. |
-| CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over 20 CPU-minutes on its own. Verilator's `--output-split-cfuncs` splits such functions and is the next thing to try. A 2-core machine will take well over an hour for the build alone. |
+| CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
 | Layout not run | `make pnr` exists but has not been run on this RTL. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |

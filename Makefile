@@ -65,7 +65,8 @@ help:
 	@echo "make targets             the four targets at full length on the shipped build (not in CI)"
 	@echo "make coverage            line, branch and cover-point coverage of every test at $(COV_BUILD)"
 	@echo "make formal              SymbiYosys proofs at the proof build"
-	@echo "make mutants [MUTANT=n]  the mutant table, each mutant on its own copy at the reduced build"
+	@echo "make mutants             every mutant of the table in one guarded build at the reduced size"
+	@echo "make mutants MUTANT=n    one mutant (or several) on its own copy at the reduced build"
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
@@ -152,15 +153,15 @@ FORMAL_JOBS ?= 3
 formal:
 	@$(PYTHON) dv/formal/run_proofs.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
-# Mutants: each row of dv/mutants/mutants.tsv applied to its own copy of the sources, built at the
-# reduced build with two compile threads and run against its test. The unmodified copy is built
-# first to fill a ccache that the mutant builds share. One job per core, because a mutant's build
-# is almost all single-threaded Verilator conversion.
+# Mutants at the reduced build. Without MUTANT, every row goes into one guarded copy of the
+# sources, built once and run with each row's +MUTANT=<id> (a row whose change is fixed at
+# elaboration gets its own copy). MUTANT=<ids> builds each named row on its own copy, after an
+# unmodified copy that fills the ccache the copies share.
 MUTANT_JOBS ?= $(NPROC)
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
-		$(if $(MUTANT),$(MUTANT))
+	@$(PYTHON) scripts/mutants.py $(if $(MUTANT),run,guarded) --build-dir $(BUILD_DIR)/mutants \
+		--jobs $(MUTANT_JOBS) $(MUTANT)
 
 # Synthesis of every unit at the shipped size, or of one unit with UNIT=. The design is synthesized
 # unit by unit with the crossing budgets of syn/kw.sdc, because the largest units already take

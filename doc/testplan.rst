@@ -736,8 +736,8 @@ Mutants
 A mutant is a deliberate test bug: one line of a unit's RTL changed by one operator, applied to a
 copy of the sources and run against one top-level test. The mutants live in
 ``dv/mutants/mutants.tsv``, one row each with the file, the line number, the kind of line
-(control or datapath), the operator, the test, and the old and new text. The product never
-contains a switch for a mutant.
+(control or datapath), the operator, the test, and the old and new text. The product's sources
+and testbench never contain a mutant or the select that chooses one.
 
 Drawing rows
 ~~~~~~~~~~~~
@@ -788,22 +788,16 @@ Running
 
 .. code-block:: sh
 
-   make mutants BUILD_DIR=build                  # every row
-   make mutants MUTANT=12 BUILD_DIR=build        # one row
+   make mutants BUILD_DIR=build                  # every row in one guarded build
+   make mutants MUTANT=12 BUILD_DIR=build        # one row on its own copy
+   make mutants MUTANT='13 19' BUILD_DIR=build   # several rows, each on its own copy
    python3 scripts/mutants.py prove --build-dir build/mutants
 
-Each row is applied to its own copy of ``rtl``, ``dv``, ``sw``, ``scripts`` and the Makefile in
-``BUILD_DIR/mutants/m<id>``, which is built at ``KW_CFG_SMALL`` (2 trees, 64 comparators) with the
-evaluation code at ``-O0`` and runs the row's test at the first seed that ``dv/tests/tests.txt``
-gives it. The unmodified sources are built first in ``BUILD_DIR/mutants/base``, and every test
-that the table names must pass there, or the run fails before any mutant. ``MUTANT_JOBS`` mutants
-(one per core unless set) run at a time.
-
-The builds share one ccache (the Debian package ``ccache`` must be installed) through
-Verilator's ``OBJCACHE``, and the base build fills it. The builds pass ``--output-groups 0``,
-because Verilator otherwise concatenates its C++ files into groups whose contents depend on the
-thread count, so one changed file would miss the cache for its whole group. A mutant then
-recompiles one or two files and links.
+Both modes build the testbench at ``KW_CFG_SMALL`` (2 trees, 64 comparators) with the evaluation
+code at ``-O0``. A row's test runs with the seed and plusargs of its first line in
+``dv/tests/tests.txt``. The script finds a row's line by its old text and uses the line number in
+the table only as a hint, so a row keeps working when lines above it move. When the old text is
+gone, or appears more than once and not at the hinted line, the run fails and names the row.
 
 .. list-table:: Verdicts
    :header-rows: 1
@@ -821,12 +815,11 @@ recompiles one or two files and links.
      - the copy did not build, or the row's line is no longer in the file, so the row leaves the
        table
    * - timed out, unparsed, no run
-     - the build and test ran past ``--timeout`` (1,800 s), the simulation ended without a verdict
-       (a crash, for example), or the generator failed
+     - the run passed its wall-clock limit, the simulation ended without a verdict (a crash, for
+       example), or the generator failed
 
 Only a kill or a proved equivalence passes. A time-out, a crash or an unparsed log fails the run,
-as does a survivor unless the table's notes waive it with a reason (at most two). The script
-writes each row's verdict, build time and test time to ``dv/mutants/results.tsv``.
+as does a survivor unless the table's notes waive it with a reason (at most two).
 
 A survivor that the test does not reach gets a new test or new plusargs. A survivor that is
 plausibly equivalent gets an eqy proof in ``dv/mutants/``. An eqy run over a whole unit does not
@@ -835,37 +828,85 @@ partitions), so each proof covers the changed expression at the unit's widths. T
 netlists (``scripts/extract_unit.tcl`` at ``KW_CFG_SMALL``) of the original and the mutant were
 compared to show that nothing else changes.
 
+Guarded build
+~~~~~~~~~~~~~
+
+Without ``MUTANT``, the script copies ``rtl``, ``dv``, ``sw``, ``scripts`` and the Makefile to
+``BUILD_DIR/mutants/guarded`` and writes every row into that copy behind a select. The statement
+that holds the row's line (an assignment, a ``return`` or an ``if`` condition, joined across its
+continuation lines) is rewritten on its first line, for example
+
+.. code-block:: systemverilog
+
+   assign match[i] = (kw_mutant_pkg::active == 9) ? (<new>) : (<old>);
+
+and its other lines are left empty. Every line keeps its number, so an assertion message names the
+same line as in the product. Two rows in one statement chain their conditions. The package
+``kw_mutant_pkg`` is written into the copy and placed first in its file list. It sets ``active``
+from the plusarg ``+MUTANT=<id>``, or to 0 without it.
+
+The copy is built once with ``MUTANT_JOBS`` compile threads. Every test that the table names then
+runs with ``+MUTANT=0`` and must pass, or no kill counts, and each row's test runs with the row's
+id. ``MUTANT_JOBS`` tests (one per core unless set) run at a time, each limited to 600 s.
+
+A change that is fixed at elaboration cannot be switched while the simulation runs. A row in a
+generate condition (an ``if`` outside every ``always``, ``initial``, function and task) or in a
+statement of another form therefore gets its own copy as described below, built beside the guarded
+copy without a compiler cache and limited to 3,600 s. Row 26 is the only such row in the current
+table. If the guarded copy does not build, the run fails, and the build log's error lines point to
+the rows whose guard does not elaborate.
+
+The script prints, for each row, whether its verdict matches the one in ``dv/mutants/results.tsv``
+from the row's own copy, and writes its verdicts to ``dv/mutants/results_guarded.tsv``.
+
+Own copies
+~~~~~~~~~~
+
+With ``MUTANT``, each named row is applied to its own copy of the sources in
+``BUILD_DIR/mutants/m<id>``. The unmodified sources are built first in ``BUILD_DIR/mutants/base``,
+and every test that the selected rows name must pass there, or the run fails before any mutant.
+``MUTANT_JOBS`` copies are built at a time with two compile threads each, and a build and its test
+are limited to 1,800 s.
+
+The builds share one ccache (the Debian package ``ccache`` must be installed) through Verilator's
+``OBJCACHE``, and the base build fills it. The builds pass ``--output-groups 0``, because
+Verilator otherwise concatenates its C++ files into groups whose contents depend on the thread
+count, so one changed file would miss the cache for its whole group. A mutant then recompiles the
+few files that its line changes and links. The script writes each row's verdict, build time and
+test time to ``dv/mutants/results.tsv``.
+
 Cost
 ~~~~
 
-The figures below come from that run of the 30 rows (see Results) on an 8-core
-machine shared with other builds (load 11 to 25). The base build took 253 s with six compile
-threads, 162 s of it Verilator conversion. Each mutant build took 178 s to 253 s (one took 613 s
-while the machine was busiest), of which Verilator conversion was about 200 s (165 s of CPU time)
-and the compile and link with the warm cache about 12 s when the change reached one C++ file.
-On average about 13 of the 95 object files missed the cache per mutant, and a few mutants
-recompiled large files for several minutes. Each test took 3 s to 30 s. The
-whole table did not finish in the time available, and the rows still building at the
-hand-back are marked as not run below.
+The figures below come from the guarded run of the 30 rows (``make mutants MUTANT_JOBS=2
+NPROC=2``) on an 8-core machine shared with other builds at a load of 15 to 37. The run took 983 s
+and 985 s of CPU time. The guarded copy took 579 s and 318 s of CPU time to build, 46 s of it in
+Verilator and the rest in gcc. Row 26's own copy, built beside it without a cache, took 567 s, and
+the 38 tests (8 unmutated, 29 guarded rows and row 26) took 6 s to 58 s each. These two shared the
+remaining 667 s of CPU time.
 
-From these CPU times a mutant costs about 195 s of one core. On 8 cores with one job per core the
-table should take about 16 minutes (12 for the mutants and 4 for the base build), and on 2 cores
-about an hour. Both are estimates, not runs, and neither fits the CI limits together with
-``make ci``, which already takes about 21 minutes on 8 cores. Almost all of the cost is the
-Verilator conversion, which no cache shortens.
+On an idle machine the CPU time sets the figure. On 2 cores the run should take about 9 minutes.
+On 8 cores with ``MUTANT_JOBS=8`` the guarded build should take about 1.5 minutes, the tests about
+1 minute more, and row 26's copy on two compile threads about 3 minutes beside them, so about 4
+minutes in all. Both are estimates from this run, not runs on idle machines.
+
+Own copies cost far more, because every row pays for a build. The run of rows 13, 19 and 28 to 30
+on their own copies (``MUTANT_JOBS=2``, the same load) took 4,139 s, of which the base build took
+859 s and the mutant builds 71 s to 1,546 s each. An earlier run of 27 rows at a lower load (11 to
+25) took 178 s to 253 s per mutant build.
 
 Results
 ~~~~~~~
 
-The run was started as ``scripts/mutants.py run --jobs 3``, which is what
-``make mutants MUTANT_JOBS=3`` calls. It had not finished at the hand-back, so
-``dv/mutants/results.tsv`` was filled from the verdicts that it had printed for 27 rows, and
-``scripts/mutants.py prove`` then added the two eqy proofs. Rows 13 and 19
-were run against the test in parentheses and have not been run again by the script against
-``saturation``. Their kills were seen by running ``make test TEST=saturation`` on the same mutant
-builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes in the table).
+Every row has been run on its own copy. Rows 1 to 27 ran in an earlier
+``scripts/mutants.py run --jobs 3``, in which rows 13 and 19 survived their first tests
+(``lane_alignment`` and ``random``), and rows 13, 19 and 28 to 30 ran in
+``make mutants MUTANT='13 19 28 29 30' MUTANT_JOBS=2``. The guarded build then ran all 30 rows,
+row 26 on its own copy. For every row it gives the same verdict as the row's own copy, and the same
+failure message. 28 rows are killed, and rows 4 and 21 survive and are proved equivalent by eqy
+(see the notes in the table). No row is waived.
 
-.. list-table:: Results of ``make mutants`` on 3 jobs of a shared 8-core machine
+.. list-table:: Results of ``make mutants``, on own copies and in the guarded build
    :header-rows: 1
 
    * - Row
@@ -873,12 +914,14 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - Kind
      - Operator
      - Test
-     - Verdict
+     - Own copy
+     - Guarded
    * - 1
      - ``kw_ingress.sv:351``
      - control
      - ``and-to-or``
      - ``random``
+     - killed
      - killed
    * - 2
      - ``kw_extract_table.sv:122``
@@ -886,11 +929,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``and-to-or``
      - ``random``
      - killed
+     - killed
    * - 3
      - ``kw_binner.sv:242``
      - control
      - ``and-to-or``
      - ``random``
+     - killed
      - killed
    * - 4
      - ``kw_binner.sv:106``
@@ -898,11 +943,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``sub-to-add``
      - ``random``
      - equivalent
+     - equivalent
    * - 5
      - ``kw_align.sv:278``
      - control
      - ``eq-to-ne``
      - ``retract``
+     - killed
      - killed
    * - 6
      - ``kw_ctx_check.sv:77``
@@ -910,11 +957,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``ge-to-gt``
      - ``swap``
      - killed
+     - killed
    * - 7
      - ``kw_ctx.sv:218``
      - control
      - ``drop-not``
      - ``registers``
+     - killed
      - killed
    * - 8
      - ``kw_csr.sv:277``
@@ -922,11 +971,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``and-to-or``
      - ``registers``
      - killed
+     - killed
    * - 9
      - ``kw_instcam.sv:85``
      - control
      - ``eq-to-ne``
      - ``cam_rewrite``
+     - killed
      - killed
    * - 10
      - ``kw_align.sv:183``
@@ -934,11 +985,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``eq-to-ne``
      - ``retract``
      - killed
+     - killed
    * - 11
      - ``kw_binner.sv:189``
      - control
      - ``and-to-or``
      - ``random``
+     - killed
      - killed
    * - 12
      - ``kw_csr.sv:279``
@@ -946,17 +999,20 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``or-to-and``
      - ``registers``
      - killed
+     - killed
    * - 13
      - ``kw_feature.sv:267``
      - control
      - ``lt-to-le``
      - ``saturation``
-     - survived (with ``lane_alignment``)
+     - killed
+     - killed
    * - 14
      - ``kw_msgsplit.sv:94``
      - control
      - ``and-to-or``
      - ``random``
+     - killed
      - killed
    * - 15
      - ``kw_extract.sv:140``
@@ -964,11 +1020,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``or-to-and``
      - ``random``
      - killed
+     - killed
    * - 16
      - ``kw_tree.sv:224``
      - datapath
      - ``drop-invert``
      - ``random``
+     - killed
      - killed
    * - 17
      - ``kw_ingress.sv:199``
@@ -976,23 +1034,27 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``ge-to-gt``
      - ``random``
      - killed
+     - killed
    * - 18
      - ``kw_ingress.sv:325``
      - datapath
      - ``or-to-and``
      - ``random``
      - killed
+     - killed
    * - 19
      - ``kw_extract.sv:353``
      - datapath
      - ``and-to-or``
      - ``saturation``
-     - survived (with ``random``)
+     - killed
+     - killed
    * - 20
      - ``kw_ctx_check.sv:143``
      - datapath
      - ``fill-zero-to-one``
      - ``swap``
+     - killed
      - killed
    * - 21
      - ``kw_state.sv:125``
@@ -1000,11 +1062,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``lt-to-le``
      - ``same_instrument``
      - equivalent
+     - equivalent
    * - 22
      - ``kw_extract.sv:277``
      - datapath
      - ``and-to-or``
      - ``random``
+     - killed
      - killed
    * - 23
      - ``kw_extract.sv:256``
@@ -1012,11 +1076,13 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``bor-to-band``
      - ``random``
      - killed
+     - killed
    * - 24
      - ``kw_tree.sv:270``
      - datapath
      - ``add-to-sub``
      - ``random``
+     - killed
      - killed
    * - 25
      - ``kw_feature.sv:300``
@@ -1024,36 +1090,42 @@ builds. Rows 4 and 21 survived and are proved equivalent by eqy (see the notes i
      - ``bor-to-band``
      - ``lane_alignment``
      - killed
+     - killed
    * - 26
      - ``kw_tree.sv:170``
      - datapath
      - ``lt-to-le``
      - ``random``
      - killed
+     - killed (own copy)
    * - 27
      - ``kw_ctx_check.sv:213``
      - datapath
      - ``or-to-and``
      - ``swap``
      - killed
+     - killed
    * - 28
      - ``kw_ingress.sv:317``
      - datapath
      - ``and-to-or``
      - ``random``
-     - not run
+     - killed
+     - killed
    * - 29
      - ``kw_feature.sv:292``
      - datapath
      - ``eq-to-ne``
      - ``lane_alignment``
-     - not run
+     - killed
+     - killed
    * - 30
      - ``kw_binner.sv:231``
      - datapath
      - ``eq-to-ne``
      - ``random``
-     - not run
+     - killed
+     - killed
 
 
 Decisions on unclear points

@@ -878,20 +878,38 @@ test time to ``dv/mutants/results.tsv``.
 Cost
 ~~~~
 
-The figures below come from the guarded run of the 30 rows (``make mutants MUTANT_JOBS=2
-NPROC=2``) on an 8-core machine shared with other builds at a load of 15 to 37. The run took 983 s
-and 985 s of CPU time. The guarded copy took 579 s and 318 s of CPU time to build, 46 s of it in
-Verilator and the rest in gcc. Row 26's own copy, built beside it without a cache, took 567 s, and
-the 38 tests (8 unmutated, 29 guarded rows and row 26) took 6 s to 58 s each. These two shared the
-remaining 667 s of CPU time.
+The guarded run of the 30 rows was measured twice on an 8-core machine shared with other builds.
 
-On an idle machine the CPU time sets the figure. On 2 cores the run should take about 9 minutes.
-On 8 cores with ``MUTANT_JOBS=8`` the guarded build should take about 1.5 minutes, the tests about
-1 minute more, and row 26's copy on two compile threads about 3 minutes beside them, so about 4
-minutes in all. Both are estimates from this run, not runs on idle machines.
+.. list-table:: Guarded runs of ``make mutants``
+   :header-rows: 1
+
+   * - Jobs
+     - Load
+     - Guarded copy build
+     - Row 26's own copy build
+     - Whole run
+     - CPU time
+   * - ``MUTANT_JOBS=8 NPROC=8``, as CI runs it
+     - 16 to 29
+     - 299 s (289 s of CPU time)
+     - 280 s
+     - 524 s
+     - 846 s
+   * - ``MUTANT_JOBS=2 NPROC=2``
+     - 15 to 37
+     - 579 s (318 s of CPU time)
+     - 567 s
+     - 983 s
+     - 985 s
+
+Verilator takes 30 s to 46 s of a build's CPU time and gcc the rest. The 38 tests (8 unmutated, 29
+guarded rows and row 26) took 6 s to 58 s each at two jobs. On an idle machine the CPU time sets
+the figure, so the run should take about 4 minutes on 8 cores (a guarded build of about 1.5
+minutes and the tests after it, beside row 26's copy on two compile threads) and about 8 minutes on
+2 cores. These two figures are estimates, not runs on idle machines.
 
 Own copies cost far more, because every row pays for a build. The run of rows 13, 19 and 28 to 30
-on their own copies (``MUTANT_JOBS=2``, the same load) took 4,139 s, of which the base build took
+on their own copies (``MUTANT_JOBS=2``, at a load of 14 to 42) took 4,139 s, of which the base build took
 859 s and the mutant builds 71 s to 1,546 s each. An earlier run of 27 rows at a lower load (11 to
 25) took 178 s to 253 s per mutant build.
 

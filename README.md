@@ -84,7 +84,7 @@ top-level tests of the list passed at `KW_CFG_SMALL`. CI runs the same list at t
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (not in CI) | lines 100% (848 of 848), branches 99.4% (496 of 499), 55 points excluded with a reason each, every covergroup bin hit, measured before the rewrites of `kw_binner`, `kw_node`, `kw_tree` and the front end were merged and not run since |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI yet) | 28 killed and 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 983 s on 2 jobs of a shared 8-core machine. Every row gives the same verdict on its own copy (`make mutants MUTANT=<id>`). |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` (not in CI yet) | 28 killed and 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 524 s on 8 jobs of a shared 8-core machine (983 s on 2 jobs). Every row gives the same verdict on its own copy (`make mutants MUTANT=<id>`). |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | missed: a run on an 8-core machine shared with other jobs spent 13 minutes in lint and 1 in elab, and its full-size testbench build had passed 35 minutes when this was written (see Known issues) |
 
 ### Synthesis
@@ -139,7 +139,7 @@ Per stage edge, the slack of the paths that end there:
 | Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
 | Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
-| Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, but its own build of the testbench does not fit CI beside the full-size build. `make mutants` needs one build for 29 rows and one more for row 26. From its CPU time it should take about 4 minutes on 8 idle cores and 9 on 2 (estimates, not runs), but `make ci` does not run it yet. |
+| Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, but its own build of the testbench does not fit CI beside the full-size build. `make mutants` needs one build for 29 rows and one more for row 26. From its CPU time it should take about 4 minutes on 8 idle cores and 8 on 2 (estimates, not runs), but `make ci` does not run it yet. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
 | Layout not run | `make pnr` exists but has not been run on this RTL. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |

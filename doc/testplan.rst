@@ -909,9 +909,9 @@ minutes and the tests after it, beside row 26's copy on two compile threads) and
 2 cores. These two figures are estimates, not runs on idle machines.
 
 Own copies cost far more, because every row pays for a build. The run of rows 13, 19 and 28 to 30
-on their own copies (``MUTANT_JOBS=2``, at a load of 14 to 42) took 4,139 s, of which the base build took
-859 s and the mutant builds 71 s to 1,546 s each. An earlier run of 27 rows at a lower load (11 to
-25) took 178 s to 253 s per mutant build.
+on their own copies (``MUTANT_JOBS=2``, at a load of 14 to 42) took 4,139 s, of which the base
+build took 859 s and the mutant builds 71 s to 1,546 s each. An earlier run of 27 rows at a lower
+load (11 to 25) took 178 s to 253 s per mutant build.
 
 Results
 ~~~~~~~

@@ -21,13 +21,16 @@ SIM_DIR := $(BUILD_DIR)/sim$(if $(filter-out KW_CFG,$(SIM_BUILD)),_$(SIM_BUILD))
 SIM_BIN := $(SIM_DIR)/Vtb_top
 TB_LIST := dv/tb/tb.f
 TB_DEPS := $(wildcard dv/tb/* dv/formal/kw_props.sv sw/*.h)
-# The generated C++ of the full design is about 80 MB in a few huge functions. At -O1 the
-# evaluation code takes twice as long to build as at -O0 but simulates nine times faster, so only
-# the initialization code builds at -O0. SIM_OPT changes the level of the evaluation code, and
-# SIM_FLAGS adds Verilator options.
+# Verilator's DFG pass merges the logic of the full design into a few functions of over 60,000
+# lines each, which gcc takes hours to compile, so it is turned off and long functions are split.
+# Output groups are off because with -j they join the C++ into one file per job, each of which
+# then takes gcc longer than all the small files together.
+# At -O1 the evaluation code takes twice as long to build as at -O0 but simulates nine times
+# faster, so only the initialization code builds at -O0. SIM_OPT changes the level of the
+# evaluation code, and SIM_FLAGS adds Verilator options.
 SIM_OPT ?= -O1
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) \
-	--x-assign unique --x-initial unique --output-split 20000 \
+	--x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 3000 --output-groups 0 -fno-dfg \
 	-MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $(SIM_FLAGS)
 
 # C sources and waivers next to a testbench that its file list does not name

@@ -153,102 +153,114 @@ module kw_binner
   // ------------------------------------------------------------------
   // Comparators
 
+  // The comparator logic is written as loops over arrays, because Verilator turns every
+  // generate scope into flat code and the pool alone then made a million lines of C++. Every
+  // index on the left is the loop variable and the copy is picked with a conditional, so that
+  // synthesis unrolls each loop into the same per-comparator logic without wide shifters.
+  logic        [Comparators-1:0]                  select_present_d;
+  logic        [Comparators-1:0]                  select_present_q;
+  logic        [  LaneWidth-1:0]                  select_lane_d    [Comparators];
+  logic        [  LaneWidth-1:0]                  select_lane_q    [Comparators];
+  logic        [Comparators-1:0]                  at_or_above;
+  logic        [Comparators-1:0]                  boundary;
+  logic        [  RankWidth-1:0]                  rank             [Comparators];
+  logic        [      Lanes-1:0]                  lane_hit         [Comparators];
+  lane_bins_t                                     comparator_planes[Comparators];
+
   // Checks only
-  logic [Comparators-1:0] rank_overflow;
-  logic [Comparators-1:0] select_empty;
+  logic        [Comparators-1:0]                  rank_overflow;
+  logic        [Comparators-1:0]                  select_empty;
 
-  for (genvar c = 0; c < Comparators; c++) begin : g_comparator
-    pool_entry_t [Copies-1:0] entry;
+  // Hold both copies of every entry
+  pool_entry_t [     Copies-1:0][Comparators-1:0] pool;
 
-    // Hold both copies of the entry
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    for (genvar c = 0; c < Comparators; c++) begin : g_entry
       pool_entry_t stored;
-      logic        write_enable;
-
-      assign write_enable = write_copy[copy] && write_row[c/Columns] && write_column[c%Columns];
 
       always_ff @(posedge clk) begin
-        if (write_enable) begin
+        if (write_copy[copy] && write_row[c/Columns] && write_column[c%Columns]) begin
           stored <= write_entry;
         end
       end
 
-      assign entry[copy] = stored;
+      assign pool[copy][c] = stored;
     end
+  end
 
-    // Select the lane of this comparator's feature from the E4 map
-    logic                         map_valid;
-    logic [FeatureIndexWidth-1:0] map_feature;
-    logic                         select_present_d;
-    logic [        LaneWidth-1:0] select_lane_d;
-    logic                         select_present;
-    logic [        LaneWidth-1:0] select_lane;
+  // Select each comparator's lane from the E4 map
+  always_comb begin
+    for (int c = 0; c < Comparators; c++) begin
+      logic                         valid;
+      logic [FeatureIndexWidth-1:0] feature;
 
-    assign map_valid = entry[slot_map_i.context_id].valid;
-    assign map_feature = entry[slot_map_i.context_id].feature;
-    assign select_present_d = map_valid && map_present[map_feature];
-
-    for (genvar k = 0; k < LaneWidth; k++) begin : g_lane_bit
-      assign select_lane_d[k] = map_lane_plane[k][map_feature];
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        select_present <= 1'b0;
-      end else begin
-        select_present <= select_present_d;
+      valid = slot_map_i.context_id ? pool[1][c].valid : pool[0][c].valid;
+      feature = slot_map_i.context_id ? pool[1][c].feature : pool[0][c].feature;
+      select_present_d[c] = valid && map_present[feature];
+      for (int k = 0; k < LaneWidth; k++) begin
+        select_lane_d[c][k] = map_lane_plane[k][feature];
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      select_lane <= select_lane_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_present_q <= '0;
+    end else begin
+      select_present_q <= select_present_d;
     end
+  end
 
-    // Compare the selected lane's value with the threshold at E5
-    logic signed [FeatureWidth-1:0] threshold;
-    logic        [   RankWidth-1:0] rank;
-    logic signed [FeatureWidth-1:0] value;
-    logic                           at_or_above;
+  always_ff @(posedge clk) begin
+    select_lane_q <= select_lane_d;
+  end
 
-    assign threshold = entry[slot_i.context_id].threshold;
-    assign rank = entry[slot_i.context_id].rank;
+  // Compare the selected lane's value with the threshold at E5
+  always_comb begin
+    for (int c = 0; c < Comparators; c++) begin
+      logic signed [FeatureWidth-1:0] threshold;
+      logic signed [FeatureWidth-1:0] value;
 
-    for (genvar k = 0; k < FeatureWidth; k++) begin : g_value_bit
-      assign value[k] = lane_value_plane[k][select_lane];
+      threshold = slot_i.context_id ? pool[1][c].threshold : pool[0][c].threshold;
+      for (int k = 0; k < FeatureWidth; k++) begin
+        value[k] = lane_value_plane[k][select_lane_q[c]];
+      end
+      at_or_above[c] = select_present_q[c] && value >= threshold;
+      rank[c] = slot_i.context_id ? pool[1][c].rank : pool[0][c].rank;
     end
+  end
 
-    assign at_or_above = select_present && value >= threshold;
+  // End the run where the next comparator is below the value or reads another lane
+  logic [Comparators-1:0] continues;
 
-    // End the run where the next comparator is below the value or reads another lane
-    logic                      continues;
-    logic                      boundary;
-    logic       [BinWidth-1:0] bin;
-    logic       [   Lanes-1:0] lane_hit;
-    lane_bins_t                planes;
-
-    if (c + 1 < Comparators) begin : g_next
-      assign continues = g_comparator[c+1].at_or_above &&
-          g_comparator[c+1].select_lane == select_lane;
-    end else begin : g_last
-      assign continues = 1'b0;
+  always_comb begin
+    continues = '0;
+    for (int c = 0; c + 1 < Comparators; c++) begin
+      continues[c] = at_or_above[c+1] && select_lane_q[c+1] == select_lane_q[c];
     end
+  end
 
-    assign boundary = at_or_above && !continues;
-    assign bin = BinWidth'(rank) + 1'b1;
+  always_comb begin
+    for (int c = 0; c < Comparators; c++) begin
+      logic [BinWidth-1:0] bin;
 
-    // Decode the lane with one compare per lane, because a variable shift would be offered to
-    // resource sharing in synthesis, which then runs for a long time
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      assign lane_hit[l] = boundary && select_lane == LaneWidth'(l);
+      boundary[c] = at_or_above[c] && !continues[c];
+      bin = BinWidth'(rank[c]) + 1'b1;
+
+      // Decode the lane with one compare per lane, because a variable shift would be offered to
+      // resource sharing in synthesis, which then runs for a long time
+      for (int l = 0; l < Lanes; l++) begin
+        lane_hit[c][l] = boundary[c] && select_lane_q[c] == LaneWidth'(l);
+      end
+
+      // Place the bin in the plane bit of its lane
+      for (int b = 0; b < BinWidth; b++) begin
+        comparator_planes[c][b] = bin[b] ? lane_hit[c] : '0;
+      end
+
+      rank_overflow[c] = boundary[c] && rank[c] == '1;
+      select_empty[c]  = select_present_q[c] && !lane_valid[select_lane_q[c]];
     end
-
-    // Place the bin in the plane bit of its lane
-    for (genvar b = 0; b < BinWidth; b++) begin : g_bin_bit
-      assign planes[b] = bin[b] ? lane_hit : '0;
-    end
-
-    assign rank_overflow[c] = boundary && rank == '1;
-    assign select_empty[c]  = select_present && !lane_valid[select_lane];
   end
 
   // ------------------------------------------------------------------
@@ -268,8 +280,8 @@ module kw_binner
 
     for (genvar n = 0; n < Nodes; n++) begin : g_node
       if (level == 0 && n < Comparators) begin : g_leaf
-        assign planes[n] = g_comparator[n].planes;
-        assign any[n] = g_comparator[n].lane_hit;
+        assign planes[n] = comparator_planes[n];
+        assign any[n] = lane_hit[n];
         assign multiple[n] = '0;
       end else if (level == 0) begin : g_pad
         assign planes[n] = '0;
@@ -352,6 +364,20 @@ module kw_binner
   assign readback_hit = readback_i.valid && readback_group >= FirstGroup &&
       readback_group < EndGroup;
 
+  // Gather the image words of both copies
+  logic [GroupLeaves*GroupWords-1:0][31:0] pool_words[Copies];
+
+  always_comb begin
+    for (int copy = 0; copy < Copies; copy++) begin
+      for (int c = 0; c < Comparators; c++) begin
+        pool_words[copy][c] = image_word(pool[copy][c]);
+      end
+      for (int c = Comparators; c < GroupLeaves * GroupWords; c++) begin
+        pool_words[copy][c] = '0;
+      end
+    end
+  end
+
   // Select the addressed group of each copy with a mux tree over the group index
   for (genvar level = 0; level <= GroupLevels; level++) begin : g_readback
     localparam int unsigned Nodes = GroupLeaves >> level;
@@ -359,16 +385,10 @@ module kw_binner
     group_word_t [Copies-1:0][Nodes-1:0] words;
 
     for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-      for (genvar n = 0; n < Nodes; n++) begin : g_node
-        if (level == 0) begin : g_leaf
-          for (genvar j = 0; j < GroupWords; j++) begin : g_word
-            if (GroupWords * n + j < Comparators) begin : g_entry
-              assign words[copy][n][j] = image_word(g_comparator[GroupWords*n+j].entry[copy]);
-            end else begin : g_pad
-              assign words[copy][n][j] = '0;
-            end
-          end
-        end else begin : g_pair
+      if (level == 0) begin : g_leaf
+        assign words[copy] = pool_words[copy];
+      end else begin : g_pair
+        for (genvar n = 0; n < Nodes; n++) begin : g_node
           assign words[copy][n] = readback_offset[level-1] ?
               g_readback[level-1].words[copy][2*n+1] : g_readback[level-1].words[copy][2*n];
         end

@@ -124,19 +124,21 @@ module kw_node
   assign bank_held = slot_i.parity ? bank_odd_q : bank_even_q;
 
   // Compute each node's next direction
-  for (genvar t = 0; t < CFG.trees; t++) begin : g_walk_tree
-    for (genvar n = 0; n < NodesPerTree; n++) begin : g_walk_node
-      node_cfg_t node;
-      node_bin_t selected;
-      logic      right;
+  // The nodes are a loop rather than generate scopes, because Verilator turns every generate
+  // scope into flat code.
+  always_comb begin
+    for (int t = 0; t < CFG.trees; t++) begin
+      for (int n = 0; n < NodesPerTree; n++) begin
+        node_cfg_t node;
+        node_bin_t selected;
 
-      assign node = slot_i.context_id ? node_image[1][t][n] : node_image[0][t][n];
-      assign selected = feature_bin[node.feature];
-      assign right = selected.bin > node.rank;
+        node = slot_i.context_id ? node_image[1][t][n] : node_image[0][t][n];
+        selected = feature_bin[node.feature];
 
-      // A present feature wins over the default loaded by the start marker
-      assign bank_next[t][n] = !slot_i.valid ? bank_held[t][n] :
-          selected.present ? right : slot_i.first ? node.default_right : bank_held[t][n];
+        // A present feature wins over the default loaded by the start marker
+        bank_next[t][n] = !slot_i.valid ? bank_held[t][n] : selected.present ?
+            selected.bin > node.rank : slot_i.first ? node.default_right : bank_held[t][n];
+      end
     end
   end
 

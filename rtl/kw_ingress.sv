@@ -6,6 +6,7 @@ module kw_ingress
     parameter kw_cfg_t CFG = KW_CFG,
     parameter type gcfg_t = logic,
     parameter type beat_t = logic,
+    parameter type beat_end_t = logic,
     parameter type frame_t = logic,
     parameter type cnt_ingress_t = logic
 ) (
@@ -25,6 +26,7 @@ module kw_ingress
     output gcfg_t gcfg_o,
 
     output beat_t        beat_o,
+    output beat_end_t    beat_end_o,
     output frame_t       frame_o,
     output cnt_ingress_t count_o
 );
@@ -37,6 +39,9 @@ module kw_ingress
   localparam int unsigned ChecksumWidth = 17;
   localparam int unsigned WordSumWidth = 20;
   localparam int unsigned BeatWords = BeatBytes / 2;
+  localparam int unsigned BeatGroups = BeatBytes / 4;
+  localparam int unsigned GroupWidth = 32;
+  localparam int unsigned NarrowWidth = CountWidth + 2;
   localparam int unsigned AddressWidth = 32;
   localparam int unsigned PortWidth = 16;
   localparam int unsigned MaxBeatIndex = (1 << BeatIndexWidth) - 1;
@@ -126,17 +131,29 @@ module kw_ingress
   logic                        live_q;
   logic [        TagWidth-1:0] tag_q;
 
-  // Count the kept bytes, a run from byte 0 on a last beat
+  // Parse results decided a beat ahead, so that beat_o leaves registers
+  logic                            start_q;
+  logic        [PositionWidth-1:0] start_position_q;
+  logic                            udp_here_q;
+  logic        [   BeatGroups-1:0] udp_group_q;
+  logic signed [  NarrowWidth-1:0] end_bias_q;
+  logic                            payload_ends_q;
+  logic        [   CountWidth-1:0] end_count_q;
+  logic                            checksum_ok;
+
+  // Count the kept bytes from the top of the run, which is shorter than adding them
+  logic [       BeatBytes-1:0] keep_top;
   logic [      CountWidth-1:0] keep_ones;
   logic [      CountWidth-1:0] keep_count;
 
-  kw_count_ones #(
-      .WIDTH      (BeatBytes),
-      .COUNT_WIDTH(CountWidth)
-  ) u_keep_count (
-      .bits_i (keep_q),
-      .count_o(keep_ones)
-  );
+  assign keep_top = keep_q & ~(keep_q >> 1);
+
+  always_comb begin
+    keep_ones = '0;
+    for (int i = 0; i < BeatBytes; i++) begin
+      keep_ones = keep_ones | (keep_top[i] ? CountWidth'(i + 1) : '0);
+    end
+  end
 
   assign keep_count = last_q ? keep_ones : CountWidth'(BeatBytes);
 
@@ -180,15 +197,21 @@ module kw_ingress
 
   // UDP port and length share one aligned 32-bit group
   logic                 udp_here;
-  logic [PortWidth-1:0] udp_port;
-  logic [         15:0] udp_length;
-  logic [DataWidth-1:0] udp_group;
+  logic [ PortWidth-1:0] udp_port;
+  logic [          15:0] udp_length;
+  logic [GroupWidth-1:0] udp_group;
 
-  assign udp_here = !first && ihl_known_q &&
-      index == port_offset_q[FrameOffsetWidth-1:PositionWidth];
-  assign udp_group = data_q >> (32 * port_offset_q[PositionWidth-1:2]);
-  assign udp_port = {byte_at(udp_group, 0), byte_at(udp_group, 1)};
-  assign udp_length = {byte_at(udp_group, 2), byte_at(udp_group, 3)};
+  assign udp_here = udp_here_q;
+
+  always_comb begin
+    udp_group = '0;
+    for (int g = 0; g < BeatGroups; g++) begin
+      udp_group = udp_group | (udp_group_q[g] ? data_q[GroupWidth*g+:GroupWidth] : '0);
+    end
+  end
+
+  assign udp_port = {udp_group[7:0], udp_group[15:8]};
+  assign udp_length = {udp_group[23:16], udp_group[31:24]};
 
   always_comb begin
     header_check = 1'b1;
@@ -283,39 +306,53 @@ module kw_ingress
   // Payload geometry
   logic [FrameOffsetWidth-1:0] payload_offset;
   logic                        start;
+  logic [ PayloadEndWidth-1:0] udp_end;
   logic [ PayloadEndWidth-1:0] payload_end;
   logic                        live;
+  logic                        payload_ends;
   logic                        finish;
   logic [      CountWidth-1:0] end_count;
   logic [      CountWidth-1:0] finish_position;
 
   assign payload_offset = port_offset_q + PortToPayload;
-  assign start = valid && !first && ihl_known_q && header_ok_q &&
-      index == payload_offset[FrameOffsetWidth-1:PositionWidth];
+  assign start = valid && start_q;
 
   // The UDP length can sit in the payload's first beat, so its end is taken from the beat itself.
-  assign payload_end = udp_here ?
-      PayloadEndWidth'(udp_length) + PayloadEndWidth'(port_offset_q[PositionWidth-1:0]) -
-      PayloadEndWidth'(PortToHeaderEnd) : payload_end_q;
+  assign udp_end = PayloadEndWidth'(udp_length) +
+      PayloadEndWidth'(port_offset_q[PositionWidth-1:0]) - PayloadEndWidth'(PortToHeaderEnd);
+  assign payload_end = udp_here ? udp_end : payload_end_q;
   assign live = start || live_q;
-  assign end_count = payload_end >= PayloadEndWidth'(BeatBytes) ? CountWidth'(BeatBytes) :
-      CountWidth'(payload_end);
-  assign finish = valid && live && (payload_end <= PayloadEndWidth'(BeatBytes) || last_q);
+
+  // Find the end in that beat from the low five bits of the UDP length and a zero test of the
+  // rest. Only an end below 32 can fall in the beat, and the narrow sum is much shorter.
+  logic                          udp_short;
+  logic signed [NarrowWidth-1:0] udp_end_low;
+  logic                          udp_ends;
+  logic [        CountWidth-1:0] udp_count;
+
+  assign udp_short = udp_length[15:CountWidth] == '0;
+  assign udp_end_low = signed'(NarrowWidth'(udp_length[CountWidth-1:0])) + end_bias_q;
+  assign udp_ends = udp_short && udp_end_low >= 0 && udp_end_low <= NarrowWidth'(BeatBytes);
+  assign udp_count = !udp_short || udp_end_low < 0 || udp_end_low >= NarrowWidth'(BeatBytes) ?
+      CountWidth'(BeatBytes) : CountWidth'(udp_end_low);
+
+  assign payload_ends = udp_here ? udp_ends : payload_ends_q;
+  assign end_count = udp_here ? udp_count : end_count_q;
+  assign finish = valid && live && (payload_ends || last_q);
   assign finish_position = end_count < keep_count ? end_count : keep_count;
 
   // Datagram verdict, final from the beat after the payload start
-  logic checksum_ok;
-  assign checksum_ok = checksum_q == ChecksumGood;
-
   assign beat_o.valid = valid;
   assign beat_o.data = data_q;
   assign beat_o.last = last_q;
   assign beat_o.start = start;
-  assign beat_o.start_position = payload_offset[PositionWidth-1:0];
-  assign beat_o.finish = finish;
-  assign beat_o.finish_position = finish_position;
+  assign beat_o.start_position = start_position_q;
   assign beat_o.verdict = header_ok_q && filter_pass_q && checksum_ok;
   assign beat_o.tag = tag_q;
+
+  // Payload end, the only part of the beat decoded in its capture cycle
+  assign beat_end_o.finish = finish;
+  assign beat_end_o.finish_position = finish_position;
 
   // Frame end facts for the counters
   logic udp_complete;
@@ -326,6 +363,47 @@ module kw_ingress
        (index == payload_offset[FrameOffsetWidth-1:PositionWidth] &&
         keep_count >= CountWidth'(payload_offset[PositionWidth-1:0])));
   assign truncated = (length_known_q || udp_here) && payload_end > PayloadEndWidth'(keep_count);
+
+  // Decide the parse results of the next beat
+  logic [  BeatIndexWidth-1:0] index_next;
+  logic                        ihl_known_next;
+  logic                        header_next;
+  logic [FrameOffsetWidth-1:0] payload_offset_next;
+  logic [ PayloadEndWidth-1:0] end_next;
+  logic                        next_in_frame;
+
+  assign index_next = index == BeatIndexWidth'(MaxBeatIndex) ? index : index + 1'b1;
+  assign ihl_known_next = (!first && ihl_known_q) || ihl_here;
+  assign header_next = (first || header_ok_q) && header_check;
+  assign payload_offset_next = port_offset + PortToPayload;
+  assign end_next = payload_end > PayloadEndWidth'(BeatBytes) ?
+      payload_end - PayloadEndWidth'(BeatBytes) : '0;
+  assign next_in_frame = !last_q && ihl_known_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q          <= 1'b0;
+      start_position_q <= PortToPayload[PositionWidth-1:0];
+      udp_here_q       <= 1'b0;
+      udp_group_q      <= BeatGroups'(1);
+      end_bias_q       <= -NarrowWidth'(PortToHeaderEnd);
+      payload_ends_q   <= 1'b1;
+      end_count_q      <= '0;
+      checksum_ok      <= 1'b0;
+    end else if (valid) begin
+      start_q <= next_in_frame && header_next &&
+          index_next == payload_offset_next[FrameOffsetWidth-1:PositionWidth];
+      start_position_q <= payload_offset_next[PositionWidth-1:0];
+      udp_here_q <= next_in_frame && index_next == port_offset[FrameOffsetWidth-1:PositionWidth];
+      udp_group_q <= BeatGroups'(1) << port_offset[PositionWidth-1:2];
+      end_bias_q <= signed'(NarrowWidth'(port_offset[PositionWidth-1:0])) -
+          NarrowWidth'(PortToHeaderEnd);
+      payload_ends_q <= end_next <= PayloadEndWidth'(BeatBytes);
+      end_count_q <= end_next >= PayloadEndWidth'(BeatBytes) ? CountWidth'(BeatBytes) :
+          CountWidth'(end_next);
+      checksum_ok <= checksum_next == ChecksumGood;
+    end
+  end
 
   // Update parse state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -346,10 +424,10 @@ module kw_ingress
       tag_q          <= '1;
     end else if (valid) begin
       first_q       <= last_q;
-      index_q       <= index == BeatIndexWidth'(MaxBeatIndex) ? index : index + 1'b1;
+      index_q       <= index_next;
       vlan_q        <= vlan;
       header_ok_q   <= (first || header_ok_q) && header_check;
-      ihl_known_q   <= (!first && ihl_known_q) || ihl_here;
+      ihl_known_q   <= ihl_known_next;
       port_offset_q <= port_offset;
       checksum_q    <= checksum_next;
       if (index == 1) address_high_q <= {byte_at(data_q, 14), byte_at(data_q, 15)};
@@ -357,8 +435,7 @@ module kw_ingress
       if (first) filter_pass_q <= 1'b0;
       else if (udp_here) filter_pass_q <= filter_pass;
       length_known_q <= (!first && length_known_q) || udp_here;
-      payload_end_q  <= payload_end > PayloadEndWidth'(BeatBytes) ?
-          payload_end - PayloadEndWidth'(BeatBytes) : '0;
+      payload_end_q  <= end_next;
       live_q <= live && !finish;
       if (first) tag_q <= tag_q + 1'b1;
     end
@@ -425,6 +502,36 @@ module kw_ingress
   end
 
   // Assertions
+  property p_start_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      start_q == (!first && ihl_known_q && header_ok_q &&
+                  index == payload_offset[FrameOffsetWidth-1:PositionWidth]) &&
+      start_position_q == payload_offset[PositionWidth-1:0];
+  endproperty
+  a_start_ahead :
+  assert property (p_start_ahead);
+
+  property p_udp_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      udp_here_q == (!first && ihl_known_q &&
+                     index == port_offset_q[FrameOffsetWidth-1:PositionWidth]) &&
+      udp_group_q == BeatGroups'(1) << port_offset_q[PositionWidth-1:2] &&
+      end_bias_q == signed'(NarrowWidth'(port_offset_q[PositionWidth-1:0])) -
+          NarrowWidth'(PortToHeaderEnd);
+  endproperty
+  a_udp_ahead :
+  assert property (p_udp_ahead);
+
+  property p_end_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      payload_ends_q == (payload_end_q <= PayloadEndWidth'(BeatBytes)) &&
+      end_count_q == (payload_end_q >= PayloadEndWidth'(BeatBytes) ? CountWidth'(BeatBytes) :
+                      CountWidth'(payload_end_q)) &&
+      checksum_ok == (checksum_q == ChecksumGood);
+  endproperty
+  a_end_ahead :
+  assert property (p_end_ahead);
+
   property p_ready_after_reset;
     @(posedge clk) disable iff (!rst_n) ready_q |=> s_axis_tready;
   endproperty

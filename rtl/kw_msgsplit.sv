@@ -6,6 +6,7 @@ module kw_msgsplit
     parameter kw_cfg_t CFG = KW_CFG,
     parameter type gcfg_t = logic,
     parameter type beat_t = logic,
+    parameter type beat_end_t = logic,
     parameter type split_t = logic,
     parameter type ctxs_t = logic,
     parameter type acc_t = logic,
@@ -18,7 +19,8 @@ module kw_msgsplit
     input gcfg_t gcfg_i,
 
     // Beat in its capture cycle
-    input beat_t beat_i,
+    input beat_t     beat_i,
+    input beat_end_t beat_end_i,
 
     // Active context, sampled at acceptance
     input ctxs_t ctx_i,
@@ -89,7 +91,8 @@ module kw_msgsplit
   logic reject_first;
   logic swap;
 
-  assign byte15_present = !beat_i.finish || {1'b0, open_start_q} <= {1'b0, beat_i.finish_position};
+  assign byte15_present = !beat_end_i.finish ||
+      {1'b0, open_start_q} <= {1'b0, beat_end_i.finish_position};
   assign accept = beat_i.valid && lookup_q && beat_i.verdict &&
       count_q < CountWidth'(CFG.messages) && byte15_present &&
       message_length >= distance_t'(MinimumMessage);
@@ -126,8 +129,8 @@ module kw_msgsplit
 
   assign ends_here = unit_end < distance_t'(BeatBytes);
   assign ends_at_next = unit_end == distance_t'(BeatBytes);
-  assign remnant = beat_i.valid && beat_i.finish && unit_live && ends_here &&
-      unit_end < distance_t'(beat_i.finish_position);
+  assign remnant = beat_i.valid && beat_end_i.finish && unit_live && ends_here &&
+      unit_end < distance_t'(beat_end_i.finish_position);
   assign next_start = ends_here ? WindowPositionWidth'(unit_end) : WindowPositionWidth'(BeatBytes);
 
   // Slot of the message that holds byte 0 of this beat
@@ -138,8 +141,8 @@ module kw_msgsplit
   logic      [MessageOffsetWidth-1:0] offset_next;
 
   assign slot_valid = beat_i.valid && (accept || (!lookup_q && phase_q == PHASE_MESSAGE));
-  assign slot_end = beat_i.finish && distance_t'(beat_i.finish_position) < unit_end ?
-      distance_t'(beat_i.finish_position) : unit_end;
+  assign slot_end = beat_end_i.finish && distance_t'(beat_end_i.finish_position) < unit_end ?
+      distance_t'(beat_end_i.finish_position) : unit_end;
   assign slot_last = slot_valid && slot_end <= distance_t'(BeatBytes);
   assign slot_offset = lookup_q ?
       MessageOffsetWidth'(BeatBytes) - MessageOffsetWidth'(open_start_q) : offset_q;
@@ -160,7 +163,7 @@ module kw_msgsplit
       offset_q <= offset_next;
       if (beat_i.start) count_q <= '0;
       else if (accept) count_q <= count_q + 1'b1;
-      if (!unit_live || beat_i.finish) begin
+      if (!unit_live || beat_end_i.finish) begin
         phase_q  <= PHASE_IDLE;
         lookup_q <= 1'b0;
       end else if (ends_here || ends_at_next) begin
@@ -189,10 +192,12 @@ module kw_msgsplit
     end
   end
 
-  // Window and first-slot start for the type lookup, in the capture cycle
+  // Window and first-slot start for the type lookup, in the capture cycle. The lookup flag is left
+  // ungated by the beat's valid to keep it a register. It holds through a gap, and kw_extract
+  // repeats the lookup on the valid beat that follows.
   assign split_o.previous = previous_q;
   assign split_o.current  = beat_i.data;
-  assign split_o.lookup   = lookup_q && beat_i.valid;
+  assign split_o.lookup   = lookup_q;
   assign split_o.start    = open_start_q;
 
   // Message map one cycle later

@@ -90,6 +90,7 @@ module kw_top
 
   // Datapath nets
   beat_t        payload_beat;
+  beat_end_t    payload_end;
   frame_t       frame_status;
   split_t       message_map;
   slot_t        slot_extract;
@@ -121,6 +122,7 @@ module kw_top
       .CFG          (CFG),
       .gcfg_t       (gcfg_t),
       .beat_t       (beat_t),
+      .beat_end_t   (beat_end_t),
       .frame_t      (frame_t),
       .cnt_ingress_t(cnt_ingress_t)
   ) u_ingress (
@@ -135,6 +137,7 @@ module kw_top
       .gcfg_i       (global_config),
       .gcfg_o       (frame_config),
       .beat_o       (payload_beat),
+      .beat_end_o   (payload_end),
       .frame_o      (frame_status),
       .count_o      (count_ingress)
   );
@@ -143,19 +146,21 @@ module kw_top
       .CFG        (CFG),
       .gcfg_t     (gcfg_t),
       .beat_t     (beat_t),
+      .beat_end_t (beat_end_t),
       .split_t    (split_t),
       .ctxs_t     (ctxs_t),
       .acc_t      (acc_t),
       .cnt_split_t(cnt_split_t)
   ) u_msgsplit (
-      .clk     (clk),
-      .rst_n   (reset_n),
-      .gcfg_i  (frame_config),
-      .beat_i  (payload_beat),
-      .ctx_i   (context_state),
-      .split_o (message_map),
-      .accept_o(accept),
-      .count_o (count_split)
+      .clk       (clk),
+      .rst_n     (reset_n),
+      .gcfg_i    (frame_config),
+      .beat_i    (payload_beat),
+      .beat_end_i(payload_end),
+      .ctx_i     (context_state),
+      .split_o   (message_map),
+      .accept_o  (accept),
+      .count_o   (count_split)
   );
 
   kw_extract #(

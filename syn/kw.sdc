@@ -12,7 +12,7 @@ set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
 # Registered boundaries
-# Every unit output except the three below leaves a register, and every top-level port meets a
+# Every unit output except the four below leaves a register, and every top-level port meets a
 # register in the MAC or the order-entry logic. A maximum of a fifth of the period covers the far
 # register's clock to output or setup plus buffering and the route between unit floorplans. The
 # minimum input delay is a fast-corner clock to output with no wire, and the minimum output delay is
@@ -27,7 +27,7 @@ set_output_delay -clock clk -max $boundary_max $outputs
 set_output_delay -clock clk -min $output_min $outputs
 
 # Combinational crossings between units
-# Five unit outputs are not registered. Each crossing gets one period, shared between the
+# Four unit outputs are not registered. Each crossing gets one period, shared between the
 # producer (output delay) and the consumer (input delay). A port list that is empty in the
 # current design is skipped.
 proc kw_budget {pattern direction delay} {
@@ -59,16 +59,13 @@ kw_budget dirs_i* in [expr {$clock_period / 2}]
 kw_budget score_o* out 900
 kw_budget score_i* in [expr {$clock_period - 900}]
 
-# The payload beat of kw_ingress carries its parse results into the message map of kw_msgsplit.
-# kw_ingress decodes it in about 1,100 ps and the length field, acceptance and sequence logic of
-# kw_msgsplit need about 1,460 ps, so the period is split 1,250 to 1,530.
-kw_budget beat_o* out 1530
-kw_budget beat_i* in [expr {$clock_period - 1530}]
-
-# The E0 fields of the message map drive the type lookup of kw_extract, and the period is split
-# evenly.
-kw_budget split_o* out [expr {$clock_period / 2}]
-kw_budget split_i* in [expr {$clock_period / 2}]
+# The payload end of kw_ingress is decoded from its capture flops in the capture cycle and drives
+# the acceptance and slot logic of kw_msgsplit. Every other field of the beat leaves a register,
+# through at most the gate with the beat's valid, and so does every field of the message map, so
+# beat_t and split_t keep the registered boundary. The current beat in split_t passes through
+# kw_msgsplit without logic.
+kw_budget beat_end_o* out 1380
+kw_budget beat_end_i* in 1400
 
 # Reset
 # At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release

@@ -48,6 +48,7 @@ module tb_msgsplit_extract;
   // Units under test
   gcfg_t                             frame_config;
   beat_t                             payload_beat;
+  beat_end_t                         payload_end;
   frame_t                            frame_status;
   split_t                            message_map;
   acc_t                              accept;
@@ -64,6 +65,7 @@ module tb_msgsplit_extract;
       .CFG          (CFG),
       .gcfg_t       (gcfg_t),
       .beat_t       (beat_t),
+      .beat_end_t   (beat_end_t),
       .frame_t      (frame_t),
       .cnt_ingress_t(cnt_ingress_t)
   ) u_ingress (
@@ -78,6 +80,7 @@ module tb_msgsplit_extract;
       .gcfg_i       (global_config),
       .gcfg_o       (frame_config),
       .beat_o       (payload_beat),
+      .beat_end_o   (payload_end),
       .frame_o      (frame_status),
       .count_o      (count_ingress)
   );
@@ -86,19 +89,21 @@ module tb_msgsplit_extract;
       .CFG        (CFG),
       .gcfg_t     (gcfg_t),
       .beat_t     (beat_t),
+      .beat_end_t (beat_end_t),
       .split_t    (split_t),
       .ctxs_t     (ctxs_t),
       .acc_t      (acc_t),
       .cnt_split_t(cnt_split_t)
   ) u_msgsplit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .gcfg_i  (frame_config),
-      .beat_i  (payload_beat),
-      .ctx_i   (context_state),
-      .split_o (message_map),
-      .accept_o(accept),
-      .count_o (count_split)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .gcfg_i    (frame_config),
+      .beat_i    (payload_beat),
+      .beat_end_i(payload_end),
+      .ctx_i     (context_state),
+      .split_o   (message_map),
+      .accept_o  (accept),
+      .count_o   (count_split)
   );
 
   kw_extract #(

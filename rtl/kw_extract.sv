@@ -6,6 +6,7 @@ module kw_extract
     parameter kw_cfg_t CFG = KW_CFG,
     parameter type gcfg_t = logic,
     parameter type split_t = logic,
+    parameter type ctxs_t = logic,
     parameter type slot_t = logic,
     parameter type keyq_t = logic,
     parameter type lsel_bus_t = logic,
@@ -24,6 +25,9 @@ module kw_extract
     // Window at E0 and message map at E1
     input split_t split_i,
 
+    // Active context, which a message takes at its first slot
+    input ctxs_t ctx_i,
+
     // Shadow write and readback
     input  shw_t shadow_i,
     input  rbq_t readback_i,
@@ -41,7 +45,6 @@ module kw_extract
 
   `include "kw_widths.svh"
 
-  localparam int unsigned Copies = 2;
   localparam int unsigned HalfLanes = CFG.field_lanes;
   localparam int unsigned PositionWidth = $clog2(BeatBytes);
   localparam int unsigned WindowPositionWidth = $clog2(WindowBytes);
@@ -62,6 +65,7 @@ module kw_extract
   } desc_t;
 
   typedef struct packed {
+    logic                        context_id;
     logic                        unknown;
     logic [TypeIndexWidth-1:0]   index;
     logic [DescIndexWidth-1:0]   key;
@@ -79,15 +83,17 @@ module kw_extract
 
   typedef logic signed [DifferenceWidth-1:0] difference_t;
 
-  // Type lookup at E0
+  // Type lookup at E0, in the context that kw_msgsplit gives the slot in the same cycle
   logic   [        2*DataWidth-1:0] window_e0;
   logic   [WindowPositionWidth-1:0] type_position;
   logic   [      TypeCodeWidth-1:0] type_byte;
-  entry_t [             Copies-1:0] entry;
+  logic                             context_e0;
+  entry_t                           entry;
 
   assign window_e0 = {split_i.current, split_i.previous};
   assign type_position = split_i.start + WindowPositionWidth'(gcfg_i.type_offset);
   assign type_byte = window_e0[8*type_position+:8];
+  assign context_e0 = split_i.lookup ? ctx_i.active : split_i.context_id;
 
   kw_extract_table #(
       .CFG    (CFG),
@@ -103,6 +109,7 @@ module kw_extract
       .readback_o (readback_o),
       .lookup_i   (split_i.lookup),
       .type_byte_i(type_byte),
+      .context_i  (context_e0),
       .entry_o    (entry)
   );
 
@@ -113,11 +120,11 @@ module kw_extract
     window_e1 <= window_e0;
   end
 
-  // Type entry of the slot's context
+  // Type entry of the slot's message
   entry_t slot_entry;
   logic   known;
 
-  assign slot_entry = entry[split_i.context_id];
+  assign slot_entry = entry;
   assign known = split_i.valid && !split_i.no_model && !slot_entry.unknown;
 
   // Place each descriptor relative to the slot
@@ -212,7 +219,7 @@ module kw_extract
 
   // Gather the key from the window, zero-filled above its length, so that the CAM compares at once
   logic [WindowPositionWidth-1:0]      key_finish;
-  logic [KeyBytes-1:0][7:0]            key_bytes;
+  logic [           KeyBytes-1:0][7:0] key_bytes;
 
   assign key_finish = WindowPositionWidth'(key_difference + difference_t'(BeatBytes));
 
@@ -232,8 +239,8 @@ module kw_extract
   lsel_bus_t                                           select;
   gather_t   [SlotFieldLanes-1:0]                      gather;
   logic      [SlotFieldLanes-1:0][CFG.descriptors-1:0] lane_owner;
-  logic      [             1:0][CFG.descriptors-1:0] spill;
-  logic      [             1:0][     OrderWidth-1:0] spill_count;
+  logic      [               1:0][CFG.descriptors-1:0] spill;
+  logic      [               1:0][     OrderWidth-1:0] spill_count;
   logic      [ OverflowWidth-1:0]                      overflow;
 
   for (genvar lane = 0; lane < SlotFieldLanes; lane++) begin : g_fill
@@ -261,8 +268,7 @@ module kw_extract
           gather[lane].finish = gather[lane].finish |
               WindowPositionWidth'(difference[d] + difference_t'(BeatBytes));
           gather[lane].length_m1 = gather[lane].length_m1 | slot_entry.descriptors[d].length_m1;
-          gather[lane].big_endian = gather[lane].big_endian |
-              slot_entry.descriptors[d].big_endian;
+          gather[lane].big_endian = gather[lane].big_endian | slot_entry.descriptors[d].big_endian;
           gather[lane].signed_value = gather[lane].signed_value |
               slot_entry.descriptors[d].signed_value;
         end
@@ -368,7 +374,8 @@ module kw_extract
   logic unused_bits;
   assign unused_bits = ^{gcfg_i.filter, gcfg_i.header_length, gcfg_i.length_offset,
                          gcfg_i.length_wide, gcfg_i.length_big_endian, gcfg_i.length_adjust,
-                         key_desc.signed_value, trigger_desc.signed_value,
+                         ctx_i.model_valid, slot_entry.context_id, key_desc.signed_value,
+                         trigger_desc.signed_value,
                          trigger_desc.big_endian, trigger_desc.length_m1};
 
   // Assertions
@@ -420,6 +427,12 @@ module kw_extract
   endproperty
   a_key_in_window :
   assert property (p_key_in_window);
+
+  property p_entry_context;
+    @(posedge clk) disable iff (!rst_n) split_i.valid |-> slot_entry.context_id == split_i.context_id;
+  endproperty
+  a_entry_context :
+  assert property (p_entry_context);
 
   property p_key_known;
     @(posedge clk) disable iff (!rst_n) key_o.valid |-> !slot_o.unknown_type && !slot_o.no_model;

@@ -17,12 +17,13 @@ module kw_extract_table
     input  rbq_t readback_i,
     output rbd_t readback_o,
 
-    // Type byte of a message at its first slot (E0)
+    // Type byte of a message at its first slot, and the slot's context (E0)
     input logic                     lookup_i,
     input logic [TypeCodeWidth-1:0] type_byte_i,
+    input logic                     context_i,
 
-    // Type entry of each copy (E1)
-    output entry_t [1:0] entry_o
+    // Type entry of the slot's message (E1)
+    output entry_t entry_o
 );
 
   `include "kw_widths.svh"
@@ -61,10 +62,10 @@ module kw_extract_table
   // Decode the written entry once, by copy and type and by word
   localparam int unsigned TypeSlots = Copies << TypeIndexWidth;
 
-  logic                      write_type;
-  logic [TypeIndexWidth-1:0] write_index;
-  logic [ TypeWordWidth-1:0] write_word;
-  logic [     TypeSlots-1:0] write_slot;
+  logic                       write_type;
+  logic [ TypeIndexWidth-1:0] write_index;
+  logic [  TypeWordWidth-1:0] write_word;
+  logic [      TypeSlots-1:0] write_slot;
   logic [ImageTypeStride-1:0] write_offset;
 
   assign write_index = shadow_i.address[TypeWordWidth+:TypeIndexWidth];
@@ -144,13 +145,13 @@ module kw_extract_table
   end
 
   // Readback of four aligned words
-  logic                            read_type;
-  logic      [ TypeIndexWidth-1:0] read_index;
-  type_cfg_t [         Copies-1:0] copy_cfg;
-  type_cfg_t                       read_cfg;
+  logic                                                 read_type;
+  logic      [ TypeIndexWidth-1:0]                      read_index;
+  type_cfg_t [         Copies-1:0]                      copy_cfg;
+  type_cfg_t                                            read_cfg;
   desc_t     [         Copies-1:0][CFG.descriptors-1:0] copy_descriptors;
-  desc_t     [CFG.descriptors-1:0] read_descriptors;
-  rbd_t                            read_words;
+  desc_t     [CFG.descriptors-1:0]                      read_descriptors;
+  rbd_t                                                 read_words;
 
   assign read_index = readback_i.address[TypeWordWidth+:TypeIndexWidth];
   assign read_type = readback_i.valid && readback_i.address < ImageAddrWidth'(TypeRegion) &&
@@ -180,12 +181,12 @@ module kw_extract_table
   assign read_descriptors = copy_descriptors[readback_i.copy];
 
   for (genvar k = 0; k < ReadbackWords; k++) begin : g_read_word
-    logic [ TypeWordWidth-1:0] word;
-    logic [DescIndexWidth-1:0] desc_word;
-    logic                      is_type;
-    logic                      is_desc;
-    desc_t                     entry;
-    logic [     WordWidth-1:0] value;
+    logic  [ TypeWordWidth-1:0] word;
+    logic  [DescIndexWidth-1:0] desc_word;
+    logic                       is_type;
+    logic                       is_desc;
+    desc_t                      entry;
+    logic  [     WordWidth-1:0] value;
 
     assign word = {readback_i.address[TypeWordWidth-1:2], 2'(k)};
     assign desc_word = DescIndexWidth'(word - TypeWordWidth'(ImageTypeDescBase));
@@ -227,58 +228,91 @@ module kw_extract_table
     else readback_o <= read_words;
   end
 
-  // Type lookup in both copies; the context is chosen a cycle later
-  for (genvar c = 0; c < Copies; c++) begin : g_lookup
-    logic   [     CFG.types-1:0] match;
-    logic   [     CFG.types-1:0] lowest;
-    logic                        unknown;
-    logic   [TypeIndexWidth-1:0] index;
-    logic                        held_unknown_q;
-    logic   [TypeIndexWidth-1:0] held_index_q;
-    logic                        fetch_unknown;
-    logic   [TypeIndexWidth-1:0] fetch_index;
-    logic   [DescIndexWidth-1:0] fetch_key;
-    logic   [DescIndexWidth-1:0] fetch_trigger;
-    entry_t                      entry_q;
+  // Match the type byte against every enabled code of both copies
+  logic [Copies-1:0][CFG.types-1:0] copy_match;
 
-    // Match the type byte against every enabled code
-    always_comb begin
-      for (int t = 0; t < CFG.types; t++) begin
-        match[t] = type_cfg[c][t].enable && type_cfg[c][t].code == type_byte_i;
-      end
-      lowest  = match & ~(match - 1'b1);
-      unknown = match == '0;
-      index   = '0;
-      for (int t = 0; t < CFG.types; t++) begin
-        if (lowest[t]) index = index | TypeIndexWidth'(t);
-      end
+  for (genvar c = 0; c < Copies; c++) begin : g_match
+    for (genvar t = 0; t < CFG.types; t++) begin : g_type
+      assign copy_match[c][t] = type_cfg[c][t].enable && type_cfg[c][t].code == type_byte_i;
     end
-
-    // Hold the message type for its later slots
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_unknown_q <= 1'b1;
-        held_index_q   <= '0;
-      end else if (lookup_i) begin
-        held_unknown_q <= unknown;
-        held_index_q   <= index;
-      end
-    end
-
-    assign fetch_unknown = lookup_i ? unknown : held_unknown_q;
-    assign fetch_index = lookup_i ? index : held_index_q;
-    assign fetch_key = type_cfg[c][fetch_index].key;
-    assign fetch_trigger = type_cfg[c][fetch_index].trigger;
-
-    always_ff @(posedge clk) begin
-      entry_q.unknown     <= fetch_unknown;
-      entry_q.index       <= fetch_index;
-      entry_q.key         <= fetch_key;
-      entry_q.trigger     <= fetch_trigger;
-      entry_q.descriptors <= descriptor[c][fetch_index];
-    end
-
-    assign entry_o[c] = entry_q;
   end
+
+  // Take the lowest match in the slot's context
+  logic [     CFG.types-1:0] match;
+  logic [     CFG.types-1:0] lowest;
+  logic                      unknown;
+  logic [TypeIndexWidth-1:0] index;
+
+  assign match   = copy_match[context_i];
+  assign lowest  = match & ~(match - 1'b1);
+  assign unknown = match == '0;
+
+  always_comb begin
+    index = '0;
+    for (int t = 0; t < CFG.types; t++) begin
+      if (lowest[t]) index = index | TypeIndexWidth'(t);
+    end
+  end
+
+  // Hold the message type for its later slots
+  logic                      held_unknown_q;
+  logic [TypeIndexWidth-1:0] held_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_unknown_q <= 1'b1;
+      held_index_q   <= '0;
+    end else if (lookup_i) begin
+      held_unknown_q <= unknown;
+      held_index_q   <= index;
+    end
+  end
+
+  // Select the context's copy of every type first, because the context is known early in the
+  // cycle and the type index late
+  typedef struct packed {
+    logic [DescIndexWidth-1:0]   key;
+    logic [DescIndexWidth-1:0]   trigger;
+    desc_t [CFG.descriptors-1:0] descriptors;
+  } fetch_t;
+
+  fetch_t [     CFG.types-1:0] context_types;
+  fetch_t                      fetched;
+  logic                        fetch_unknown;
+  logic   [TypeIndexWidth-1:0] fetch_index;
+
+  for (genvar t = 0; t < CFG.types; t++) begin : g_context_type
+    assign context_types[t] = '{
+            key: type_cfg[context_i][t].key,
+            trigger: type_cfg[context_i][t].trigger,
+            descriptors: descriptor[context_i][t]
+        };
+  end
+
+  assign fetch_unknown = lookup_i ? unknown : held_unknown_q;
+  assign fetch_index   = lookup_i ? index : held_index_q;
+
+  kw_mux #(
+      .COUNT(CFG.types),
+      .WIDTH($bits(fetch_t))
+  ) u_fetch (
+      .data_i  (context_types),
+      .select_i(fetch_index),
+      .data_o  (fetched)
+  );
+
+  // Register the entry at E1
+  entry_t entry_q;
+
+  always_ff @(posedge clk) begin
+    entry_q.context_id  <= context_i;
+    entry_q.unknown     <= fetch_unknown;
+    entry_q.index       <= fetch_index;
+    entry_q.key         <= fetched.key;
+    entry_q.trigger     <= fetched.trigger;
+    entry_q.descriptors <= fetched.descriptors;
+  end
+
+  assign entry_o = entry_q;
 
 endmodule

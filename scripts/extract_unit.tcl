@@ -6,6 +6,11 @@ set build $::env(KW_BUILD)
 set output $::env(KW_OUTPUT)
 set memory_lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 
+# kw_front is the three front-end units together, so that the paths through beat_t and split_t
+# are timed whole
+set front_units {kw_ingress kw_msgsplit kw_extract}
+set kept [expr {$unit eq "kw_front" ? $front_units : [list $unit]}]
+
 # Replace every other unit with an empty module of the same header, which keeps the elaboration
 # small, and read the RAM tiles as black boxes
 set stub_file [file rootname $output]_stubs.sv
@@ -18,7 +23,7 @@ foreach line [split [read $fp] "\n"] {
     continue
   }
   set name [file rootname [file tail $line]]
-  if {$name eq $unit || [lsearch -exact $::env(KW_UNITS) $name] < 0} {
+  if {[lsearch -exact $kept $name] >= 0 || [lsearch -exact $::env(KW_UNITS) $name] < 0} {
     lappend sources $line
     continue
   }
@@ -46,24 +51,36 @@ read_liberty -lib $memory_lib
 read_slang -I rtl {*}$sources --top kw_top -D KW_BUILD=$build -D KW_RAM_MACRO \
   --keep-hierarchy --ignore-assertions --unroll-limit 100000
 
-# Find the instance of the unit
+# Find the instance of each kept unit
 set modules {}
 foreach line [split [tee -q -s result.string ls] "\n"] {
   set name [string trim $line]
-  if {[string match "${unit}\$kw_top.*" $name]} {
-    lappend modules $name
+  foreach kept_unit $kept {
+    if {[string match "${kept_unit}\$kw_top.*" $name]} {
+      lappend modules $name
+    }
   }
 }
-if {[llength $modules] != 1} {
-  puts "extract: expected one instance of $unit in kw_top, found [llength $modules]"
+if {[llength $modules] != [llength $kept]} {
+  puts "extract: expected one instance each of $kept in kw_top, found [llength $modules]"
   exit 1
 }
-set module [lindex $modules 0]
 
-# Keep its subtree, flattened, under the unit name
-hierarchy -top $module
-flatten
-yosys rename $module $unit
+# Keep the subtree, flattened, under the unit name. The front-end instances are first moved into
+# a module of their own, whose ports are the kw_top nets that they share with the rest.
+if {$unit eq "kw_front"} {
+  hierarchy -top kw_top
+  yosys proc
+  set cells [lmap module $modules {string cat "kw_top/t:" $module}]
+  submod -name kw_front {*}$cells
+  hierarchy -top kw_front
+  flatten
+} else {
+  set module [lindex $modules 0]
+  hierarchy -top $module
+  flatten
+  yosys rename $module $unit
+}
 yosys proc
 
 # Lower the mux cells that the flow's Verilog reader does not know

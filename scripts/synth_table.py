@@ -8,7 +8,7 @@ from pathlib import Path
 
 PERIOD_PS = 2780
 EDGES = [f"E{n}" for n in range(11)]
-CROSSINGS = ["cam_to_state_ram", "node_to_tree", "tree_to_align"]
+CROSSINGS = ["ingress_to_msgsplit", "cam_to_state_ram", "node_to_tree", "tree_to_align"]
 DATAPATH = {"kw_ingress", "kw_msgsplit", "kw_extract", "kw_instcam", "kw_state", "kw_feature",
             "kw_binner", "kw_node", "kw_tree", "kw_align"}
 TIME_LINE = re.compile(

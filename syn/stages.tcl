@@ -11,12 +11,13 @@
 # net that it drives, so a pattern names a register that keeps its own name, and * stands for a
 # unit whose registers are all loaded at one edge. kw_feature names its stage registers by edge
 # (value_e5), and a registered output is matched by its port name. A port that carries fields of
-# two edges (split_o) is counted at the earlier one.
+# two edges (split_o) is counted at the earlier one. kw_front is the three front-end units
+# synthesized together, with their registers named by instance.
 set kw_stage_map {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
                  address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
-                 live_q* tag_q*} {beat_o*}
+                 live_q* tag_q* start_q* payload_ends_q* end_count_q*} {beat_o*}
   E1 kw_msgsplit {*} {split_o*}
   E1 kw_extract {*entry* u_table.*held_*} {}
   E2 kw_extract {slot_o* key_o* select_o* gather_q*} {}
@@ -46,12 +47,22 @@ set kw_stage_map {
   E9 kw_tree {} {slot_o*}
   E9 kw_align {m_dec_valid* m_dec_data*} {}
   E10 kw_align {} {m_dec_valid m_dec_data*}
+  E0 kw_front {u_ingress.tvalid_q* u_ingress.data_q* u_ingress.keep_q* u_ingress.last_q*
+               u_ingress.user_q*} {}
+  E1 kw_front {u_ingress.index_q* u_ingress.header_ok_q* u_ingress.checksum_q* u_ingress.start_q*
+               u_ingress.payload_ends_q* u_ingress.end_count_q* u_ingress.payload_end_q*
+               u_ingress.live_q* u_msgsplit.* u_extract.*entry* u_extract.u_table.*held_*} {}
+  E2 kw_front {u_extract.slot_o* u_extract.key_o* u_extract.select_o* u_extract.gather_q*} {}
+  E3 kw_front {u_extract.field_o*} {slot_extract* key_request* lane_select*}
+  E4 kw_front {} {field_lanes*}
 }
 
 # The deliberate combinational crossings, timed in each unit against the budget that the
 # constraints give its side: paths to the producer's output ports and from the consumer's input
 # ports.
 set kw_crossing_map {
+  ingress_to_msgsplit kw_ingress to {beat_end_o*}
+  ingress_to_msgsplit kw_msgsplit from {beat_end_i*}
   cam_to_state_ram kw_instcam to {ram_read_o*}
   cam_to_state_ram kw_state from {ram_read_i*}
   node_to_tree kw_node to {dirs_o*}

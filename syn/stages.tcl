@@ -12,7 +12,8 @@
 # unit whose registers are all loaded at one edge. kw_feature names its stage registers by edge
 # (value_e5), and a registered output is matched by its port name. A port that carries fields of
 # two edges (split_o) is counted at the earlier one. kw_front is the three front-end units
-# synthesized together, with their registers named by instance.
+# synthesized together. Its registers are named by instance, except the output registers of
+# kw_extract, which take the names of the kw_top nets that they drive.
 set kw_stage_map {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
@@ -52,8 +53,8 @@ set kw_stage_map {
   E1 kw_front {u_ingress.index_q* u_ingress.header_ok_q* u_ingress.checksum_q* u_ingress.start_q*
                u_ingress.payload_ends_q* u_ingress.end_count_q* u_ingress.payload_end_q*
                u_ingress.live_q* u_msgsplit.* u_extract.*entry* u_extract.u_table.*held_*} {}
-  E2 kw_front {u_extract.slot_o* u_extract.key_o* u_extract.select_o* u_extract.gather_q*} {}
-  E3 kw_front {u_extract.field_o*} {slot_extract* key_request* lane_select*}
+  E2 kw_front {slot_extract* key_request* lane_select* u_extract.gather_q*} {}
+  E3 kw_front {field_lanes*} {slot_extract* key_request* lane_select*}
   E4 kw_front {} {field_lanes*}
 }
 

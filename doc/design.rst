@@ -92,10 +92,10 @@ edge, what is registered for that beat's slot and which struct carries it.
      - Struct
    * - E0
      - the beat, with no logic in front of the capture flops (``kw_ingress``)
-     - ``beat_t`` (from the capture flops)
+     - ``beat_t``, ``beat_end_t`` (from the capture flops)
    * - E1
-     - frame status (``kw_ingress``); message map and acceptance (``kw_msgsplit``); type of both
-       copies (``kw_extract``)
+     - frame status and the parse results of the next beat (``kw_ingress``); message map and
+       acceptance (``kw_msgsplit``); type entry in the slot's context (``kw_extract``)
      - ``frame_t``, ``split_t``
    * - E2
      - slot, lane selects, gathered key, outcome event (``kw_extract``)
@@ -128,21 +128,63 @@ edge, what is registered for that beat's slot and which struct carries it.
 above its length in ``keyq_t``. ``kw_instcam`` then has the whole cycle from E2 for the compare with
 256 entries, the lowest-index encoder and the state RAM address.
 
-Five paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
+Four paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
 encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
 ``kw_tree``'s path logic (``dirs_t``). ``kw_tree``'s final add and threshold compare drive
-``kw_align``'s port register (``score_t``). In the front end, ``kw_ingress`` decodes ``beat_t`` from
-its capture flops for ``kw_msgsplit``, and the E0 fields of ``split_t`` drive ``kw_extract``'s type
-lookup. ``syn/kw.sdc`` gives each of them a share of the period. Every other unit output is
-registered.
+``kw_align``'s port register (``score_t``). In the front end, ``kw_ingress`` decodes the payload end
+of a beat (``beat_end_t``) from its capture flops for ``kw_msgsplit``. ``syn/kw.sdc`` gives each of
+them a share of the period. Every other unit output is registered. The fields of ``beat_t`` leave
+registers through at most the gate with the beat's valid, and the current beat in ``split_t`` is
+the capture flops of ``kw_ingress`` passed through ``kw_msgsplit`` without logic.
 
 ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract`` share the cycles from E0 to E3 and agree among
-themselves on ``beat_t`` and ``split_t``. Their outputs from E2 on are the contract for the rest.
-Inside the front end, ``beat_t`` describes a beat in its capture cycle. ``kw_ingress`` passes its
-capture flops and decodes the payload start, the payload end and the verdict from them in the same
-cycle, and ``kw_msgsplit`` delineates the beat and registers the message map at E1. ``split_t``
-carries the window and the first-slot start of the same beat in its capture cycle, for the type
-lookup in ``kw_extract``, and the message map one cycle later.
+themselves on ``beat_t``, ``beat_end_t`` and ``split_t``. Their outputs from E2 on are the contract
+for the rest. Inside the front end, ``beat_t`` describes a beat in its capture cycle. ``kw_ingress``
+decides the payload start, its position and the verdict of a beat one beat ahead and registers
+them, so only the payload end is decoded from the capture flops in the beat's own cycle. In the
+beat that holds the UDP length, the end is found from the length's low five bits and a zero test
+of the others, because only an end below 32 can fall in that beat. ``kw_msgsplit`` delineates the
+beat and registers the message map at E1. ``split_t`` carries the window and the first-slot start
+of the same beat in its capture cycle, for the type lookup in ``kw_extract``, and the message map
+one cycle later.
+
+The type lookup reads the copy of the slot's context. That is the active context (``ctxs_t``) at a
+message's first slot, where ``kw_msgsplit`` samples it in the same cycle, and the message's own
+context (``split_t.context_id``) in its later slots. ``kw_extract_table`` matches the type byte in
+both copies, takes the lowest match of that copy, selects the copy of every type early in the
+cycle and the type last, and registers one entry at E1. The lane selects from E1 to E2 therefore
+start from registers with no context multiplexer in front of them.
+
+The front end is timed both unit by unit and as one block. ``make synth-unit UNIT=kw_front``
+synthesizes the three units together, as ``kw_top`` connects them, so the paths through
+``beat_t``, ``beat_end_t`` and ``split_t`` are timed whole. The table gives the worst setup slack
+of each front-end stage (slow corner, 2.78 ns, before placement).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Worst slack
+   * - ``kw_ingress``
+     - capture flops to the ``beat_end_o`` budget (1,400 ps)
+     - 532.0 ps
+   * - ``kw_msgsplit``
+     - ``beat_end_i`` (arriving at 1,400 ps) to the E1 message map
+     - 723.1 ps
+   * - ``kw_extract``
+     - E0 window to the E1 type entry
+     - 775.8 ps
+   * - ``kw_extract``
+     - E1 to the E2 slot, key, lane selects and field overflow count
+     - 682.7 ps
+   * - ``kw_front``
+     - every path of the three units
+     - 1,053.5 ps
+
+In ``kw_front`` the worst path runs from the E1 message map to the field overflow count at E2.
+The E1 registers of ``kw_msgsplit``, at the end of the chain from the capture flops through the
+payload end, have 1,092.1 ps, and the ``kw_extract`` type entry has 1,089.9 ps.
 
 Slot fields
 -----------

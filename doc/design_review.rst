@@ -137,10 +137,13 @@ its severity, the fix now in the design and the test or run that covers it. Test
        a path of about 2.5 ns through ``kw_ingress`` and ``kw_msgsplit`` was timed as two short
        ones.
      - high
-     - Both are listed as combinational crossings in the design and get a share of the period in
-       ``syn/kw.sdc`` (1,250 ps to ``kw_ingress`` and 1,530 ps to ``kw_msgsplit`` for ``beat_t``,
-       half each for ``split_t``).
-     - ``make synth-unit`` of ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract``
+     - ``kw_ingress`` decides the payload start, its position and the verdict a beat ahead, and
+       ``kw_msgsplit`` sends only registers and the captured beat, so ``beat_t`` and ``split_t``
+       keep the registered boundary. The payload end (``beat_end_t``) is still decoded in the capture cycle and is a
+       combinational crossing with its own share of the period in ``syn/kw.sdc`` (1,400 ps to
+       ``kw_ingress``, 1,380 ps to ``kw_msgsplit``). The three units are also synthesized together
+       as ``kw_front``.
+     - ``make synth-unit`` of ``kw_ingress``, ``kw_msgsplit``, ``kw_extract`` and ``kw_front``
    * - 18
      - A record and a retract due on the same edge. ``kw_align`` sends the retract and the record is
        lost while it is still counted as a decision.

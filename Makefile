@@ -60,7 +60,7 @@ SYNTH_MEMORY_KB ?= 20971520
 .PHONY: help ci lint elab test targets sim coverage formal mutants synth synth-unit pnr clean
 
 help:
-	@echo "make ci                  lint, elab, test and formal, as CI runs them"
+	@echo "make ci                  lint, elab, test, formal and mutants, as CI runs them"
 	@echo "make lint                Verilator -Wall and slang on the shipped, layout and proof builds"
 	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
@@ -75,7 +75,7 @@ help:
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 lint:
 	@scripts/lint.sh $(BUILD_DIR)/lint

@@ -44,8 +44,6 @@ module kw_node
     logic [NodeFeatureWidth-1:0] feature;
   } node_cfg_t;
 
-  typedef node_cfg_t [CFG.trees-1:0][NodeSlots-1:0] node_image_t;
-
   // Decode the shadow write
   logic                           write_node_region;
   logic      [ TreeSlotWidth-1:0] write_tree;
@@ -76,36 +74,15 @@ module kw_node
     assign write_node_hit[n] = write_node == NodeIndexWidth'(n);
   end
 
-  // Configuration registers, two copies
-  node_image_t [1:0] node_image;
-
-  for (genvar c = 0; c < 2; c++) begin : g_copy
-    for (genvar t = 0; t < CFG.trees; t++) begin : g_tree
-      for (genvar n = 0; n < NodeSlots; n++) begin : g_node
-        if (n < NodesPerTree) begin : g_slot
-          node_cfg_t entry_q;
-
-          always_ff @(posedge clk) begin
-            if (write_tree_hit[c][t] && write_node_hit[n]) begin
-              entry_q <= write_entry;
-            end
-          end
-
-          assign node_image[c][t][n] = entry_q;
-        end else begin : g_reserved
-          assign node_image[c][t][n] = '0;
-        end
-      end
-    end
-  end
-
   // Pad the bins to every feature code, so each node selects with one 32:1 mux
   typedef struct packed {
     logic                present;
     logic [BinWidth-1:0] bin;
   } node_bin_t;
 
-  node_bin_t [FeatureSlots-1:0] feature_bin;
+  typedef node_bin_t [FeatureSlots-1:0] feature_bins_t;
+
+  feature_bins_t feature_bin;
 
   for (genvar f = 0; f < FeatureSlots; f++) begin : g_bin
     if (f < CFG.features) begin : g_used
@@ -115,83 +92,60 @@ module kw_node
     end
   end
 
-  // Direction banks by message parity
-  dirs_t bank_even_q;
-  dirs_t bank_odd_q;
-  dirs_t bank_held;
-  dirs_t bank_next;
-
-  assign bank_held = slot_i.parity ? bank_odd_q : bank_even_q;
-
-  // Compute each node's next direction
-  for (genvar t = 0; t < CFG.trees; t++) begin : g_walk_tree
-    for (genvar n = 0; n < NodesPerTree; n++) begin : g_walk_node
-      node_cfg_t node;
-      node_bin_t selected;
-      logic      right;
-
-      assign node = slot_i.context_id ? node_image[1][t][n] : node_image[0][t][n];
-      assign selected = feature_bin[node.feature];
-      assign right = selected.bin > node.rank;
-
-      // A present feature wins over the default loaded by the start marker
-      assign bank_next[t][n] = !slot_i.valid ? bank_held[t][n] :
-          selected.present ? right : slot_i.first ? node.default_right : bank_held[t][n];
-    end
-  end
-
-  // Update the bank of the slot's parity
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_even_q <= '0;
-      bank_odd_q  <= '0;
-    end else if (slot_i.valid) begin
-      if (slot_i.parity) begin
-        bank_odd_q <= bank_next;
-      end else begin
-        bank_even_q <= bank_next;
-      end
-    end
-  end
-
-  assign dirs_o = bank_next;
-
-  // Read back four aligned words
+  // Node slots and direction banks, one instance per tree
   localparam int unsigned Groups = NodeSlots / WordsPerRead;
   localparam int unsigned GroupWidth = $clog2(Groups);
 
   typedef node_cfg_t [WordsPerRead-1:0] node_group_t;
-  typedef node_group_t [Groups-1:0] tree_groups_t;
 
+  logic        [GroupWidth-1:0]                read_group;
+  node_group_t [           1:0][TreeSlots-1:0] tree_group;
+
+  for (genvar t = 0; t < TreeSlots; t++) begin : g_tree
+    if (t < CFG.trees) begin : g_used
+      node_group_t [1:0] group;
+
+      kw_node_tree #(
+          .CFG    (CFG),
+          .entry_t(node_cfg_t),
+          .bins_t (feature_bins_t),
+          .group_t(node_group_t)
+      ) u_tree (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_i      ({write_tree_hit[1][t], write_tree_hit[0][t]}),
+          .write_node_i (write_node_hit),
+          .write_entry_i(write_entry),
+          .valid_i      (slot_i.valid),
+          .first_i      (slot_i.first),
+          .parity_i     (slot_i.parity),
+          .context_i    (slot_i.context_id),
+          .bins_i       (feature_bin),
+          .read_group_i (read_group),
+          .read_o       (group),
+          .dirs_o       (dirs_o[t])
+      );
+
+      assign tree_group[0][t] = group[0];
+      assign tree_group[1][t] = group[1];
+    end else begin : g_absent
+      assign tree_group[0][t] = '0;
+      assign tree_group[1][t] = '0;
+    end
+  end
+
+  // Read back four aligned words: the group in every tree, then the tree, then the copy
   logic                            read_node_region;
   logic        [TreeSlotWidth-1:0] read_tree;
-  logic        [   GroupWidth-1:0] read_group;
   node_group_t                     read_entries;
   rbd_t                            read_words;
+  node_group_t [              1:0] copy_group;
 
   assign read_node_region = readback_i.valid && (readback_i.address >> $clog2(ImageNodeBase)) == 1;
   assign read_tree = readback_i.address[NodeIndexWidth+:TreeSlotWidth];
   assign read_group = readback_i.address[NodeIndexWidth-1:2];
-
-  // Select the group in every tree, then the tree, then the copy
-  node_group_t [1:0][TreeSlots-1:0] tree_group;
-  node_group_t [1:0]                copy_group;
-
-  for (genvar c = 0; c < 2; c++) begin : g_read_copy
-    for (genvar t = 0; t < TreeSlots; t++) begin : g_read_tree
-      if (t < CFG.trees) begin : g_used
-        tree_groups_t groups;
-
-        assign groups = node_image[c][t];
-        assign tree_group[c][t] = groups[read_group];
-      end else begin : g_absent
-        assign tree_group[c][t] = '0;
-      end
-    end
-
-    assign copy_group[c] = tree_group[c][read_tree];
-  end
-
+  assign copy_group[0] = tree_group[0][read_tree];
+  assign copy_group[1] = tree_group[1][read_tree];
   assign read_entries = copy_group[readback_i.copy];
 
   for (genvar k = 0; k < WordsPerRead; k++) begin : g_read_word
@@ -221,48 +175,12 @@ module kw_node
   assign unused_inputs = ^{slot_i, shadow_i, readback_i};
 
   // Assertions
-  property p_bank_hold_idle;
-    @(posedge clk) disable iff (!rst_n) !slot_i.valid |=> $stable(
-        bank_even_q
-    ) && $stable(
-        bank_odd_q
-    );
-  endproperty
+  a_write_one_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_tree_hit))
+  else $error("kw_node: a shadow write selects more than one tree");
 
-  property p_bank_hold_even;
-    @(posedge clk) disable iff (!rst_n) slot_i.valid && slot_i.parity |=> $stable(
-        bank_even_q
-    );
-  endproperty
-
-  property p_bank_hold_odd;
-    @(posedge clk) disable iff (!rst_n) slot_i.valid && !slot_i.parity |=> $stable(
-        bank_odd_q
-    );
-  endproperty
-
-  property p_bank_load;
-    @(posedge clk) disable iff (!rst_n) slot_i.valid |=> ($past(
-        slot_i.parity
-    ) ? bank_odd_q : bank_even_q) == $past(
-        dirs_o
-    );
-  endproperty
-
-  a_bank_hold_idle :
-  assert property (p_bank_hold_idle)
-  else $error("kw_node: a bank changed without a valid slot");
-
-  a_bank_hold_even :
-  assert property (p_bank_hold_even)
-  else $error("kw_node: the even bank changed on an odd slot");
-
-  a_bank_hold_odd :
-  assert property (p_bank_hold_odd)
-  else $error("kw_node: the odd bank changed on an even slot");
-
-  a_bank_load :
-  assert property (p_bank_load)
-  else $error("kw_node: the bank does not hold the directions given to kw_tree");
+  a_write_one_node :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_node_hit))
+  else $error("kw_node: a shadow write selects more than one node");
 
 endmodule

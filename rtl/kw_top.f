@@ -13,6 +13,7 @@ rtl/kw_instcam.sv
 rtl/kw_state.sv
 rtl/kw_feature.sv
 rtl/kw_binner.sv
+rtl/kw_node_tree.sv
 rtl/kw_node.sv
 rtl/kw_tree.sv
 rtl/kw_log_fifo.sv

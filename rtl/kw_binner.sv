@@ -61,13 +61,8 @@ module kw_binner
   localparam int unsigned GroupWidth = ImageAddrWidth - 2;
   localparam int unsigned Groups = (Comparators + GroupWords - 1) / GroupWords;
   localparam int unsigned GroupLevels = kw_idx_w(Groups);
-  localparam int unsigned GroupLeaves = 1 << GroupLevels;
   localparam logic [GroupWidth-1:0] FirstGroup = FirstWord[ImageAddrWidth-1:2];
   localparam logic [GroupWidth-1:0] EndGroup = GroupWidth'(FirstGroup + Groups);
-
-  // Bin reduction over the pool
-  localparam int unsigned ReduceLevels = kw_idx_w(Comparators);
-  localparam int unsigned ReduceLeaves = 1 << ReduceLevels;
 
   typedef struct packed {
     logic                         valid;
@@ -80,17 +75,6 @@ module kw_binner
 
   // Bins of every lane as bit planes, one bit per lane
   typedef logic [BinWidth-1:0][Lanes-1:0] lane_bins_t;
-
-  // Config word of one pool entry
-  function automatic logic [31:0] image_word(pool_entry_t entry);
-    logic [31:0] word;
-    word = '0;
-    word[ValidBit] = entry.valid;
-    word[FeatureLsb+:FeatureIndexWidth] = entry.feature;
-    word[RankLsb+:RankWidth] = entry.rank;
-    word[ThresholdLsb+:FeatureWidth] = entry.threshold;
-    return word;
-  endfunction
 
   // ------------------------------------------------------------------
   // Shadow write decode
@@ -151,113 +135,80 @@ module kw_binner
   end
 
   // ------------------------------------------------------------------
-  // Comparators
+  // Comparators, one instance per pool row
 
-  // Checks only
-  logic [Comparators-1:0] rank_overflow;
-  logic [Comparators-1:0] select_empty;
+  localparam int unsigned ReadLevels = $clog2(Columns / GroupWords);
+  localparam int unsigned ReadOffsetWidth = ReadLevels > 0 ? ReadLevels : 1;
+  localparam int unsigned RowLevels = kw_idx_w(Rows);
+  localparam int unsigned RowCount = (Comparators + Columns - 1) / Columns;
 
-  for (genvar c = 0; c < Comparators; c++) begin : g_comparator
-    pool_entry_t [Copies-1:0] entry;
+  // The first row's first comparator has no previous row to continue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [       RowCount-1:0]                row_at_or_above;
+  logic        [       RowCount-1:0][LaneWidth-1:0] row_select_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lane_bins_t  [       RowCount-1:0]                row_planes;
+  logic        [       RowCount-1:0][    Lanes-1:0] row_any;
+  logic        [       RowCount-1:0][    Lanes-1:0] row_multiple;
+  group_word_t [         Copies-1:0][ RowCount-1:0] row_words;
+  logic        [ReadOffsetWidth-1:0]                row_offset;
 
-    // Hold both copies of the entry
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-      pool_entry_t stored;
-      logic        write_enable;
+  for (genvar row = 0; row < RowCount; row++) begin : g_row
+    localparam int unsigned Count = Comparators - row * Columns < Columns ?
+        Comparators - row * Columns : Columns;
 
-      assign write_enable = write_copy[copy] && write_row[c/Columns] && write_column[c%Columns];
+    logic                        next_at_or_above;
+    logic        [LaneWidth-1:0] next_select_lane;
+    group_word_t [   Copies-1:0] words;
 
-      always_ff @(posedge clk) begin
-        if (write_enable) begin
-          stored <= write_entry;
-        end
-      end
-
-      assign entry[copy] = stored;
-    end
-
-    // Select the lane of this comparator's feature from the E4 map
-    logic                         map_valid;
-    logic [FeatureIndexWidth-1:0] map_feature;
-    logic                         select_present_d;
-    logic [        LaneWidth-1:0] select_lane_d;
-    logic                         select_present;
-    logic [        LaneWidth-1:0] select_lane;
-
-    assign map_valid = entry[slot_map_i.context_id].valid;
-    assign map_feature = entry[slot_map_i.context_id].feature;
-    assign select_present_d = map_valid && map_present[map_feature];
-
-    for (genvar k = 0; k < LaneWidth; k++) begin : g_lane_bit
-      assign select_lane_d[k] = map_lane_plane[k][map_feature];
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        select_present <= 1'b0;
-      end else begin
-        select_present <= select_present_d;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      select_lane <= select_lane_d;
-    end
-
-    // Compare the selected lane's value with the threshold at E5
-    logic signed [FeatureWidth-1:0] threshold;
-    logic        [   RankWidth-1:0] rank;
-    logic signed [FeatureWidth-1:0] value;
-    logic                           at_or_above;
-
-    assign threshold = entry[slot_i.context_id].threshold;
-    assign rank = entry[slot_i.context_id].rank;
-
-    for (genvar k = 0; k < FeatureWidth; k++) begin : g_value_bit
-      assign value[k] = lane_value_plane[k][select_lane];
-    end
-
-    assign at_or_above = select_present && value >= threshold;
-
-    // End the run where the next comparator is below the value or reads another lane
-    logic                      continues;
-    logic                      boundary;
-    logic       [BinWidth-1:0] bin;
-    logic       [   Lanes-1:0] lane_hit;
-    lane_bins_t                planes;
-
-    if (c + 1 < Comparators) begin : g_next
-      assign continues = g_comparator[c+1].at_or_above &&
-          g_comparator[c+1].select_lane == select_lane;
+    if (row + 1 < RowCount) begin : g_next
+      assign next_at_or_above = row_at_or_above[row+1];
+      assign next_select_lane = row_select_lane[row+1];
     end else begin : g_last
-      assign continues = 1'b0;
+      assign next_at_or_above = 1'b0;
+      assign next_select_lane = '0;
     end
 
-    assign boundary = at_or_above && !continues;
-    assign bin = BinWidth'(rank) + 1'b1;
+    kw_binner_group #(
+        .CFG         (CFG),
+        .COUNT       (Count),
+        .entry_t     (pool_entry_t),
+        .lane_bins_t (lane_bins_t),
+        .group_word_t(group_word_t)
+    ) u_group (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .write_i            (write_copy & {Copies{write_row[row]}}),
+        .write_column_i     (write_column),
+        .write_entry_i      (write_entry),
+        .map_context_i      (slot_map_i.context_id),
+        .map_present_i      (map_present),
+        .map_lane_plane_i   (map_lane_plane),
+        .context_i          (slot_i.context_id),
+        .lane_valid_i       (lane_valid),
+        .lane_value_plane_i (lane_value_plane),
+        .next_at_or_above_i (next_at_or_above),
+        .next_select_lane_i (next_select_lane),
+        .first_at_or_above_o(row_at_or_above[row]),
+        .first_select_lane_o(row_select_lane[row]),
+        .planes_o           (row_planes[row]),
+        .any_o              (row_any[row]),
+        .multiple_o         (row_multiple[row]),
+        .read_offset_i      (row_offset),
+        .read_o             (words)
+    );
 
-    // Decode the lane with one compare per lane, because a variable shift would be offered to
-    // resource sharing in synthesis, which then runs for a long time
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      assign lane_hit[l] = boundary && select_lane == LaneWidth'(l);
-    end
-
-    // Place the bin in the plane bit of its lane
-    for (genvar b = 0; b < BinWidth; b++) begin : g_bin_bit
-      assign planes[b] = bin[b] ? lane_hit : '0;
-    end
-
-    assign rank_overflow[c] = boundary && rank == '1;
-    assign select_empty[c]  = select_present && !lane_valid[select_lane];
+    assign row_words[0][row] = words[0];
+    assign row_words[1][row] = words[1];
   end
 
   // ------------------------------------------------------------------
   // Bin of each lane
 
-  // OR the comparators in a balanced tree, since a lane has at most one boundary. The any and
-  // multiple bits only feed the boundary check.
-  for (genvar level = 0; level <= ReduceLevels; level++) begin : g_reduce
-    localparam int unsigned Nodes = ReduceLeaves >> level;
+  // OR the rows in a balanced tree, since a lane has at most one boundary. The any and multiple
+  // bits only feed the boundary check.
+  for (genvar level = 0; level <= RowLevels; level++) begin : g_reduce
+    localparam int unsigned Nodes = (1 << RowLevels) >> level;
 
     lane_bins_t [Nodes-1:0]            planes;
     // The root's any bits have no reader
@@ -267,10 +218,10 @@ module kw_binner
     logic       [Nodes-1:0][Lanes-1:0] multiple;
 
     for (genvar n = 0; n < Nodes; n++) begin : g_node
-      if (level == 0 && n < Comparators) begin : g_leaf
-        assign planes[n] = g_comparator[n].planes;
-        assign any[n] = g_comparator[n].lane_hit;
-        assign multiple[n] = '0;
+      if (level == 0 && n < RowCount) begin : g_leaf
+        assign planes[n] = row_planes[n];
+        assign any[n] = row_any[n];
+        assign multiple[n] = row_multiple[n];
       end else if (level == 0) begin : g_pad
         assign planes[n] = '0;
         assign any[n] = '0;
@@ -287,8 +238,8 @@ module kw_binner
   lane_bins_t             lane_bin;
   logic       [Lanes-1:0] lane_multiple;
 
-  assign lane_bin = g_reduce[ReduceLevels].planes[0];
-  assign lane_multiple = g_reduce[ReduceLevels].multiple[0];
+  assign lane_bin = g_reduce[RowLevels].planes[0];
+  assign lane_multiple = g_reduce[RowLevels].multiple[0];
 
   // ------------------------------------------------------------------
   // Bins per feature at E6
@@ -352,32 +303,30 @@ module kw_binner
   assign readback_hit = readback_i.valid && readback_group >= FirstGroup &&
       readback_group < EndGroup;
 
-  // Select the addressed group of each copy with a mux tree over the group index
-  for (genvar level = 0; level <= GroupLevels; level++) begin : g_readback
-    localparam int unsigned Nodes = GroupLeaves >> level;
+  // Select the addressed row of each copy, whose group the row has selected already
+  assign row_offset = ReadOffsetWidth'(readback_offset);
 
-    group_word_t [Copies-1:0][Nodes-1:0] words;
+  localparam int unsigned RowSelectWidth = GroupLevels > ReadLevels ? GroupLevels - ReadLevels : 1;
 
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-      for (genvar n = 0; n < Nodes; n++) begin : g_node
-        if (level == 0) begin : g_leaf
-          for (genvar j = 0; j < GroupWords; j++) begin : g_word
-            if (GroupWords * n + j < Comparators) begin : g_entry
-              assign words[copy][n][j] = image_word(g_comparator[GroupWords*n+j].entry[copy]);
-            end else begin : g_pad
-              assign words[copy][n][j] = '0;
-            end
-          end
-        end else begin : g_pair
-          assign words[copy][n] = readback_offset[level-1] ?
-              g_readback[level-1].words[copy][2*n+1] : g_readback[level-1].words[copy][2*n];
-        end
-      end
+  group_word_t [Copies-1:0] readback_words;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_readback
+    if (GroupLevels > ReadLevels) begin : g_rows
+      kw_mux #(
+          .COUNT       (RowCount),
+          .WIDTH       ($bits(group_word_t)),
+          .SELECT_WIDTH(RowSelectWidth)
+      ) u_mux (
+          .data_i  (row_words[copy]),
+          .select_i(RowSelectWidth'(readback_offset >> ReadLevels)),
+          .data_o  (readback_words[copy])
+      );
+    end else begin : g_single
+      assign readback_words[copy] = row_words[copy][0];
     end
   end
 
-  assign readback_d = !readback_hit ? '0 : readback_i.copy ?
-      g_readback[GroupLevels].words[1][0] : g_readback[GroupLevels].words[0][0];
+  assign readback_d = !readback_hit ? '0 : readback_i.copy ? readback_words[1] : readback_words[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,6 +338,11 @@ module kw_binner
 
   // ------------------------------------------------------------------
   // Assertions
+
+  // A pool row holds whole readback groups
+  if (Columns < GroupWords) begin : g_short_row
+    $error("a pool of %0d comparators has rows shorter than a readback group", Comparators);
+  end
 
   // A lane's run has at most one boundary when its thresholds ascend
   assert property (@(posedge clk) disable iff (!rst_n) lane_multiple == '0)
@@ -404,13 +358,5 @@ module kw_binner
         lane_i[map_lane_q[f]].valid && lane_i[map_lane_q[f]].feature == FeatureIndexWidth'(f))
     else $error("feature %0d map disagrees with its value lane", f);
   end
-
-  // A boundary at rank 31 would need a bin of 32
-  assert property (@(posedge clk) disable iff (!rst_n) rank_overflow == '0)
-  else $error("bin out of range at comparators %h", rank_overflow);
-
-  // A selected comparator reads a lane that carries a value
-  assert property (@(posedge clk) disable iff (!rst_n) select_empty == '0)
-  else $error("comparators %h select an empty lane", select_empty);
 
 endmodule

@@ -12,6 +12,7 @@ rtl/kw_extract.sv
 rtl/kw_instcam.sv
 rtl/kw_state.sv
 rtl/kw_feature.sv
+rtl/kw_binner_group.sv
 rtl/kw_binner.sv
 rtl/kw_node_tree.sv
 rtl/kw_node.sv

@@ -52,8 +52,6 @@ module kw_feature
   localparam int unsigned CountWidth = kw_idx_w(CFG.features) + 2;
   localparam int unsigned PrefixLevels = kw_idx_w(CFG.features);
   localparam int unsigned OverflowWidth = $bits(count_o.feature_overflow);
-  localparam int unsigned DifferenceWidth = FieldWidth + 1;
-  localparam int unsigned ResultWidth = FieldWidth + 2;
   localparam int unsigned FeatureWords = 2 * CFG.features;
   localparam int unsigned ReadbackWords = 4;
   localparam int unsigned OffsetBits = FeatureIndexWidth + 1;
@@ -66,10 +64,6 @@ module kw_feature
   localparam int unsigned ShiftLsb = 0;
   localparam logic [ImageAddrWidth-1:0] FirstWord = ImageAddrWidth'(ImageFeatureBase);
   localparam logic [ImageAddrWidth-1:0] EndWord = ImageAddrWidth'(ImageFeatureBase + FeatureWords);
-
-  // Saturation limits
-  localparam logic signed [FeatureWidth-1:0] FeatureMax = {1'b0, {(FeatureWidth - 1) {1'b1}}};
-  localparam logic signed [FeatureWidth-1:0] FeatureMin = {1'b1, {(FeatureWidth - 1) {1'b0}}};
 
   typedef struct packed {
     logic                      enable;
@@ -161,9 +155,9 @@ module kw_feature
   // Readback
 
   // A read of four aligned words covers the two words of an even and an odd feature
-  logic [ PairIndexWidth-1:0] readback_pair;
-  logic                       readback_hit;
-  rbd_t                       readback_d;
+  logic [PairIndexWidth-1:0] readback_pair;
+  logic                      readback_hit;
+  rbd_t                      readback_d;
 
   assign readback_pair = PairIndexWidth'(readback_i.address[ImageAddrWidth-1:2] -
                                         FirstWord[ImageAddrWidth-1:2]);
@@ -202,16 +196,16 @@ module kw_feature
   // ------------------------------------------------------------------
   // E2 to E3: candidates and lane allocation
 
-  logic                                                     slot_live;
-  logic                                                     slot_counted;
-  feature_cfg_t [CFG.features-1:0]                          early_cfg;
-  logic         [           1:0][CFG.features-1:0]          candidate;
-  logic         [           1:0][CFG.features-1:0][SourceWidth-1:0] source;
-  logic         [           1:0][CFG.features-1:0][ CountWidth-1:0] rank;
-  logic         [           1:0][CFG.features-1:0]          granted;
-  logic         [           1:0][  CountWidth-1:0]          total;
-  logic         [           1:0][  CountWidth-1:0]          excess;
-  logic         [OverflowWidth-1:0]                         overflow;
+  logic                                                                slot_live;
+  logic                                                                slot_counted;
+  feature_cfg_t [ CFG.features-1:0]                                    early_cfg;
+  logic         [              1:0][CFG.features-1:0]                  candidate;
+  logic         [              1:0][CFG.features-1:0][SourceWidth-1:0] source;
+  logic         [              1:0][CFG.features-1:0][ CountWidth-1:0] rank;
+  logic         [              1:0][CFG.features-1:0]                  granted;
+  logic         [              1:0][  CountWidth-1:0]                  total;
+  logic         [              1:0][  CountWidth-1:0]                  excess;
+  logic         [OverflowWidth-1:0]                                    overflow;
 
   assign slot_live = slot_early_i.valid && !slot_early_i.no_model;
   assign slot_counted = slot_live && !slot_early_i.unknown_type;
@@ -343,135 +337,70 @@ module kw_feature
   end
 
   // ------------------------------------------------------------------
-  // E3 to E4: field minus offset
+  // E3 to E5: one instance per lane
 
-  logic         [SlotFeatureLanes-1:0]                            lane_valid_e4;
-  logic         [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e4;
-  logic signed  [SlotFeatureLanes-1:0][      DifferenceWidth-1:0] difference_e4;
-  logic         [SlotFeatureLanes-1:0]                            state_e4;
-  logic         [SlotFeatureLanes-1:0][       WordIndexWidth-1:0] word_e4;
-  logic         [SlotFeatureLanes-1:0][           ShiftWidth-1:0] shift_e4;
-  logic         [    CFG.features-1:0]                            map_present_e4;
-  logic         [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_e4;
-  lane_cfg_t    [    CFG.features-1:0]                            slot_cfg;
+  logic        [SlotFeatureLanes-1:0]                            lane_valid_e4;
+  logic        [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e4;
+  logic        [    CFG.features-1:0]                            map_present_e4;
+  logic        [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_e4;
+  lane_cfg_t   [    CFG.features-1:0]                            slot_cfg;
+  logic        [SlotFeatureLanes-1:0]                            lane_valid_e5;
+  logic        [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e5;
+  logic signed [SlotFeatureLanes-1:0][         FeatureWidth-1:0] value_e5;
 
   // Pick the slot's copy once for all lanes
   for (genvar f = 0; f < CFG.features; f++) begin : g_slot_cfg
     assign slot_cfg[f] = '{
-        state: feature_cfg[context_e3][f].state,
-        word: feature_cfg[context_e3][f].word,
-        shift: feature_cfg[context_e3][f].shift,
-        offset: feature_cfg[context_e3][f].offset
-    };
+            state: feature_cfg[context_e3][f].state,
+            word: feature_cfg[context_e3][f].word,
+            shift: feature_cfg[context_e3][f].shift,
+            offset: feature_cfg[context_e3][f].offset
+        };
   end
 
-  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_offset
+  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_lane
     localparam int unsigned FirstFieldLane = (l / HalfFeatureLanes) * HalfFieldLanes;
 
-    field_bus_t                                         half_fields;
-    logic         [HalfFieldLanes-1:0][FieldWidth-1:0] half_values;
-    logic signed  [    FieldWidth-1:0]                  field;
-    lane_cfg_t                                          lane_cfg;
-    logic signed  [DifferenceWidth-1:0]                 difference;
-
-    assign half_fields = field_i;
+    logic [HalfFieldLanes-1:0][FieldWidth-1:0] half_values;
 
     for (genvar k = 0; k < HalfFieldLanes; k++) begin : g_value
-      assign half_values[k] = half_fields[FirstFieldLane+k].value;
+      assign half_values[k] = field_i[FirstFieldLane+k].value;
     end
 
-    kw_mux #(
-        .COUNT(HalfFieldLanes),
-        .WIDTH(FieldWidth)
-    ) u_field (
-        .data_i  (half_values),
-        .select_i(lane_source_e3[l]),
-        .data_o  (field)
+    kw_feature_lane #(
+        .CFG       (CFG),
+        .lane_cfg_t(lane_cfg_t),
+        .words_t   (words_t)
+    ) u_lane (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .feature_i(lane_feature_e3[l]),
+        .source_i (lane_source_e3[l]),
+        .fields_i (half_values),
+        .cfg_i    (slot_cfg),
+        .words_i  (words_i),
+        .value_o  (value_e5[l])
     );
-
-    kw_mux #(
-        .COUNT(CFG.features),
-        .WIDTH($bits(lane_cfg_t))
-    ) u_config (
-        .data_i  (slot_cfg),
-        .select_i(lane_feature_e3[l]),
-        .data_o  (lane_cfg)
-    );
-
-    assign difference = DifferenceWidth'(field) - DifferenceWidth'($signed(lane_cfg.offset));
-
-    always_ff @(posedge clk) begin
-      lane_feature_e4[l] <= lane_feature_e3[l];
-      difference_e4[l] <= difference;
-      state_e4[l] <= lane_cfg.state;
-      word_e4[l] <= lane_cfg.word;
-      shift_e4[l] <= lane_cfg.shift;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_valid_e4  <= '0;
+      lane_valid_e4 <= '0;
       map_present_e4 <= '0;
-    end else begin
-      lane_valid_e4  <= lane_valid_e3;
-      map_present_e4 <= map_present_e3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    map_lane_e4 <= map_lane_e3;
-  end
-
-  // ------------------------------------------------------------------
-  // E4 to E5: state word, shift and saturation
-
-  logic signed [SlotFeatureLanes-1:0][FeatureWidth-1:0] value_d;
-
-  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_value
-    logic        [    StateWidth-1:0] word;
-    logic signed [   ResultWidth-1:0] subtrahend;
-    logic signed [   ResultWidth-1:0] result;
-    logic signed [   ResultWidth-1:0] shifted;
-    logic                             in_range;
-
-    kw_mux #(
-        .COUNT(CFG.state_words),
-        .WIDTH(StateWidth)
-    ) u_word (
-        .data_i  (words_i),
-        .select_i(word_e4[l]),
-        .data_o  (word)
-    );
-
-    assign subtrahend = state_e4[l] ? ResultWidth'($signed(word)) : '0;
-    assign result = ResultWidth'($signed(difference_e4[l])) - subtrahend;
-    assign shifted = result >>> shift_e4[l];
-
-    // Check that every bit above the result sign repeats it
-    assign in_range = &shifted[ResultWidth-1:FeatureWidth-1] ||
-        ~|shifted[ResultWidth-1:FeatureWidth-1];
-    assign value_d[l] = in_range ? shifted[FeatureWidth-1:0] :
-        shifted[ResultWidth-1] ? FeatureMin : FeatureMax;
-  end
-
-  logic        [SlotFeatureLanes-1:0]                        lane_valid_e5;
-  logic        [SlotFeatureLanes-1:0][FeatureIndexWidth-1:0] lane_feature_e5;
-  logic signed [SlotFeatureLanes-1:0][     FeatureWidth-1:0] value_e5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       lane_valid_e5 <= '0;
       slot_o <= '0;
     end else begin
+      lane_valid_e4 <= lane_valid_e3;
+      map_present_e4 <= map_present_e3;
       lane_valid_e5 <= lane_valid_e4;
       slot_o <= slot_i;
     end
   end
 
   always_ff @(posedge clk) begin
+    lane_feature_e4 <= lane_feature_e3;
+    map_lane_e4 <= map_lane_e3;
     lane_feature_e5 <= lane_feature_e4;
-    value_e5 <= value_d;
   end
 
   // ------------------------------------------------------------------

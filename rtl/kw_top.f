@@ -11,6 +11,7 @@ rtl/kw_extract_table.sv
 rtl/kw_extract.sv
 rtl/kw_instcam.sv
 rtl/kw_state.sv
+rtl/kw_feature_lane.sv
 rtl/kw_feature.sv
 rtl/kw_binner_group.sv
 rtl/kw_binner.sv

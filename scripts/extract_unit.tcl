@@ -60,9 +60,27 @@ if {[llength $modules] != 1} {
 }
 set module [lindex $modules 0]
 
-# Keep its subtree, flattened, under the unit name
+# Keep its subtree under the unit name, flattened except for the per-tree, per-group and per-lane
+# blocks, which synthesis then maps one at a time instead of as one netlist of several hundred
+# thousand cells
+set kept_types {kw_node_tree kw_binner_group kw_feature_lane}
+
+proc selected {selection} {
+  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
+  return [expr {$listed eq "" ? {} : [split $listed "\n"]}]
+}
+
 hierarchy -top $module
-flatten
+set kept {}
+foreach name [split [string trim [tee -q -s result.string ls]] "\n"] {
+  set name [string trim $name]
+  set type [lindex [split $name \$] 0]
+  if {[lsearch -exact $kept_types $type] >= 0} {
+    setattr -mod -set keep_hierarchy 1 $name
+    lappend kept $name
+  }
+}
+flatten -noscopeinfo
 yosys rename $module $unit
 yosys proc
 
@@ -73,11 +91,8 @@ demuxmap
 opt_clean
 
 # Count what the flow must find again: flop bits, RAM tiles and memories. A memory is written as an
-# array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond.
-proc selected {selection} {
-  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
-  return [expr {$listed eq "" ? {} : [split $listed "\n"]}]
-}
+# array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond. Every kept
+# block still has one instance here.
 set flop_bits 0
 foreach flop [selected {t:$*dff* t:$*dlatch* t:$sr}] {
   lassign [split $flop /] module cell
@@ -85,9 +100,43 @@ foreach flop [selected {t:$*dff* t:$*dlatch* t:$sr}] {
 }
 set tiles [llength [selected t:fakeregfile_128x64]]
 set memories [llength [selected {t:$mem* t:$memrd* t:$memwr* t:$meminit*}]]
-set ports [lmap port [selected x:*] {lindex [split $port /] 1}]
+set ports [lmap port [selected $unit/x:*] {lindex [split $port /] 1}]
 puts "extract: $unit has $flop_bits flop bits, $tiles RAM tiles, $memories memory cells"
 puts "extract: ports [lsort $ports]"
+
+# Merge kept blocks with identical bodies, so that each is mapped once. Source locations and
+# generated names are dropped first, because they differ between otherwise identical copies.
+if {[llength $kept]} {
+  setattr -unset src
+  setattr -mod -unset src
+  yosys rename -enumerate
+  set bodies [dict create]
+  set merged 0
+  foreach name $kept {
+    set type [lindex [split $name \$] 0]
+    set text [tee -q -s result.string dump $name]
+    set body [string range $text [string first "\n" $text [string first "module " $text]] end]
+    if {[dict exists $bodies $type $body]} {
+      chtype -map $name [dict get $bodies $type $body]
+      delete $name
+      incr merged
+    } else {
+      dict set bodies $type $body $name
+    }
+  }
+
+  # Give each remaining block a short name
+  foreach type [dict keys $bodies] {
+    set index 0
+    foreach {body name} [dict get $bodies $type] {
+      set short [expr {[dict size [dict get $bodies $type]] == 1 ? $type : "${type}_$index"}]
+      chtype -map $name $short
+      yosys rename $name $short
+      incr index
+    }
+  }
+  puts "extract: [llength $kept] kept blocks, $merged merged into an identical one"
+}
 
 write_verilog -noattr $output
 puts "extract: $unit written to $output"

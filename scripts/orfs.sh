@@ -39,20 +39,48 @@ else
   sources="$work/$design.v"
 fi
 
+# Synthesize hierarchically when the extracted unit kept blocks of its own
+hierarchical=0
+if [[ $design != kw_top ]]; then
+  modules=$(grep -c '^module ' "$sources" || true)
+  hierarchical=$((modules > 1 ? 1 : 0))
+fi
+
 # Run ORFS
 orfs() {
   make --no-print-directory -C "$work" -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" FLOW_HOME="$flow_home" NUM_CORES="$(nproc)" \
-    KW_ROOT="$root" KW_UNIT="$design" KW_BUILD="$build" KW_SOURCES="$sources" "$@"
+    KW_ROOT="$root" KW_UNIT="$design" KW_BUILD="$build" KW_SOURCES="$sources" \
+    KW_HIERARCHICAL="$hierarchical" "$@"
 }
-say "ORFS synthesis of $design at $build, log in $work/orfs_synth.log"
-orfs synth >"$work/orfs_synth.log" 2>&1 || {
+kept=""
+if ((hierarchical)); then
+  kept=", keeping $(grep '^module ' "$sources" | awk '{sub(/\(.*/, "", $2); print $2}' | grep -vx "$design" | tr '\n' ' ')"
+fi
+say "ORFS synthesis of $design at $build${kept% }, log in $work/orfs_synth.log"
+
+# Stop at the netlist, since only layout reads the database that the synth target writes
+netlist="$work/results/asap7/$design/base/1_2_yosys.v"
+orfs "$netlist" >"$work/orfs_synth.log" 2>&1 || {
   tail -20 "$work/orfs_synth.log"
   say "FAILED in ORFS synthesis"
   exit 1
 }
-netlist="$work/results/asap7/$design/base/1_2_yosys.v"
 say "netlist $netlist"
+
+# Flatten a hierarchical netlist for timing, so that endpoints keep their flattened names
+flat="$work/${design}_flat.v"
+rm -f "$flat" "$work/flatten.time"
+if ((hierarchical)); then
+  say "flattening the netlist for timing, log in $work/flatten.log"
+  /usr/bin/time -o "$work/flatten.time" -f "$time_format" yosys -q -l "$work/flatten.log" \
+    -p "read_verilog $netlist; hierarchy -top $design; setattr -mod -unset keep_hierarchy; flatten; write_verilog -noattr $flat" || {
+    tail -5 "$work/flatten.log"
+    say "FAILED in flattening"
+    exit 1
+  }
+  netlist=$flat
+fi
 
 # Time it at the slow corner
 KW_UNIT=$design KW_NETLIST=$netlist KW_ROOT=$root FLOW_HOME=$flow_home KW_REPORT="$work/timing.rpt" \
@@ -66,8 +94,9 @@ if [[ -n ${sta_failed:-} ]]; then
 fi
 stat="$work/reports/asap7/$design/base/synth_stat.txt"
 if [[ -f $stat ]]; then
-  cells=$(awk '$NF == "cells" {print $1; exit}' "$stat")
-  area=$(awk -F: '/Chip area/ {gsub(/ /, "", $2); print $2; exit}' "$stat")
+  # The last count and area of the report cover the whole hierarchy
+  cells=$(awk '$NF == "cells" {count = $1} END {print count}' "$stat")
+  area=$(awk -F: '/Chip area/ {gsub(/ /, "", $2); area = $2} END {print area}' "$stat")
   say "$design: $cells cells, $area um2 of cells and macros"
 fi
 say "synthesized in $(($(date +%s) - start)) s, timing report in $work/timing.rpt"

@@ -12,7 +12,8 @@ CROSSINGS = ["cam_to_state_ram", "node_to_tree", "tree_to_align"]
 DATAPATH = {"kw_ingress", "kw_msgsplit", "kw_extract", "kw_instcam", "kw_state", "kw_feature",
             "kw_binner", "kw_node", "kw_tree", "kw_align"}
 TIME_LINE = re.compile(
-    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: user ([\d.]+) sys ([\d.]+)"
+    r".*Peak memory: (\d+)KB\.")
 
 
 def fail(message):
@@ -26,38 +27,46 @@ def read(path):
     return path.read_text()
 
 
-# Sum the run time and take the peak memory of the Yosys steps
+# Sum the run time and the processor time and take the peak memory of the Yosys steps. The
+# processor time includes ABC and does not grow when the machine is shared.
 def yosys_usage(unit_dir, unit):
     seconds = 0.0
+    cpu_seconds = 0.0
     peak_kb = 0
     logs = [unit_dir / "extract.time"] if unit != "kw_top" else []
     logs += [unit_dir / "logs/asap7" / unit / "base" / name
              for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log")]
+    # A hierarchical netlist is flattened again for timing
+    if (unit_dir / f"{unit}_flat.v").is_file():
+        logs.append(unit_dir / "flatten.time")
     for log in logs:
         match = TIME_LINE.search(read(log))
         if not match:
             fail(f"no time line in {log}")
-        hours, minutes, secs, kb = match.groups()
+        hours, minutes, secs, user, system, kb = match.groups()
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        cpu_seconds += float(user) + float(system)
         peak_kb = max(peak_kb, int(kb))
-    return seconds, peak_kb
+    return seconds, cpu_seconds, peak_kb
 
 
 def unit_figures(unit_dir, unit):
+    # The last count and area of the report cover the whole hierarchy
     stat = read(unit_dir / "reports/asap7" / unit / "base/synth_stat.txt")
-    cells = re.search(r"^\s*(\d+)\s+[\d.E+-]*\s*cells$", stat, re.MULTILINE)
-    area = re.search(r"Chip area for (?:top )?module '\\?\S+': ([\d.]+)", stat)
+    cells = list(re.finditer(r"^\s*(\d+)\s+[\d.E+-]*\s*cells$", stat, re.MULTILINE))
+    area = list(re.finditer(r"Chip area for (?:top )?module '\\?\S+': ([\d.]+)", stat))
     counts = re.search(r"^synth: (\d+) flops, (\d+) RAM tiles$", read(unit_dir / "sta.log"),
                        re.MULTILINE)
     if not (cells and area and counts):
         fail(f"cell count, area or flop count not found for {unit}")
-    seconds, peak_kb = yosys_usage(unit_dir, unit)
+    seconds, cpu_seconds, peak_kb = yosys_usage(unit_dir, unit)
     return {
-        "cells": int(cells.group(1)),
-        "area": float(area.group(1)),
+        "cells": int(cells[-1].group(1)),
+        "area": float(area[-1].group(1)),
         "flops": int(counts.group(1)),
         "tiles": int(counts.group(2)),
         "seconds": seconds,
+        "cpu_seconds": cpu_seconds,
         "peak_gb": peak_kb / 1024 / 1024,
     }
 
@@ -91,19 +100,20 @@ def main():
         groups += unit_groups(unit_dir, unit)
 
     lines = ["| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) "
-             "| Yosys time (s) |",
-             "|---|---:|---:|---:|---:|---:|---:|---:|"]
+             "| Yosys time (s) | Yosys CPU (s) |",
+             "|---|---:|---:|---:|---:|---:|---:|---:|---:|"]
     for unit in args.units:
         unit_wns = min(g[2] for g in groups if g[4] == unit and g[0] == "all")
         f = figures[unit]
         lines.append(f"| `{unit}` | {f['cells']:,} | {f['flops']:,} | {f['tiles']} "
                      f"| {f['area']:,.0f} | {unit_wns:.0f} | {f['peak_gb']:.1f} "
-                     f"| {f['seconds']:.0f} |")
+                     f"| {f['seconds']:.0f} | {f['cpu_seconds']:.0f} |")
     total = {key: sum(f[key] for f in figures.values())
-             for key in ("cells", "flops", "tiles", "area", "seconds")}
+             for key in ("cells", "flops", "tiles", "area", "seconds", "cpu_seconds")}
     peak = max(f["peak_gb"] for f in figures.values())
     lines.append(f"| total | {total['cells']:,} | {total['flops']:,} | {total['tiles']} "
-                 f"| {total['area']:,.0f} | | {peak:.1f} | {total['seconds']:.0f} |")
+                 f"| {total['area']:,.0f} | | {peak:.1f} | {total['seconds']:.0f} "
+                 f"| {total['cpu_seconds']:.0f} |")
 
     # Worst group of each stage boundary and crossing over every unit
     lines += ["", f"| Boundary | Worst setup slack (ps) at {PERIOD_PS} ps | Unit | Endpoint |",

@@ -14,6 +14,15 @@ export SDC_FILE = $(KW_ROOT)/syn/kw.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SYNTH_ARGS = -noabc
+
+# scripts/orfs.sh sets KW_HIERARCHICAL when the unit keeps per-tree or per-group blocks, which are
+# then synthesized as modules of their own. The netlist is read with the Yosys Verilog reader,
+# because slang gives every instance its own copy of the module and the copies are mapped one by
+# one.
+ifeq ($(KW_HIERARCHICAL),1)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_HDL_FRONTEND :=
+endif
 export ADDER_MAP_FILE :=
 
 # RAM tiles

@@ -33,14 +33,14 @@ set kw_stage_map {
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
                update_carry_q*} {slot_o* words_o*}
   E5 kw_feature {*_e5* lane_o* slot_o*} {}
-  E5 kw_binner {select_present_q* map_present_q* select_lane_q* map_lane_q*} {}
+  E5 kw_binner {*select_present* map_present_q* *select_lane* g_feature*.lane*} {}
   E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
   E6 kw_feature {} {lane_o* slot_o*}
-  E6 kw_binner {bin_present_q* bin_q* slot_o*} {}
+  E6 kw_binner {bin_present_q* g_feature*.bin* slot_o*} {}
   E7 kw_state {written_valid_q* written_index_q* written_words_q* u_state_ram.*/wdata_in*
                u_state_ram.*/waddr_in* u_state_ram.*/wen_in} {}
   E7 kw_binner {} {bin_o* slot_o*}
-  E7 kw_node {bank_even_q* bank_odd_q*} {}
+  E7 kw_node {*bank_even_q* *bank_odd_q*} {}
   E7 kw_tree {leaf_q* slot_leaf_q*} {}
   E8 kw_tree {sum_q* carry_q* slot_o*} {}
   E9 kw_tree {} {slot_o*}

@@ -29,10 +29,10 @@ set kw_stage_map {
   E4 kw_extract {} {field_o*}
   E4 kw_instcam {} {slot_o*}
   E4 kw_state {words_* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
-  E4 kw_feature {*_e4* map_o*} {map_o*}
+  E4 kw_feature {*_e4*} {map_o*}
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
                update_carry_q*} {slot_o* words_o*}
-  E5 kw_feature {*_e5* lane_o* slot_o*} {}
+  E5 kw_feature {*_e5* slot_o*} {}
   E5 kw_binner {*select_present* map_present_q* *select_lane* g_feature*.lane*} {}
   E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
   E6 kw_feature {} {lane_o* slot_o*}

@@ -61,13 +61,8 @@ module kw_binner
   localparam int unsigned GroupWidth = ImageAddrWidth - 2;
   localparam int unsigned Groups = (Comparators + GroupWords - 1) / GroupWords;
   localparam int unsigned GroupLevels = kw_idx_w(Groups);
-  localparam int unsigned GroupLeaves = 1 << GroupLevels;
   localparam logic [GroupWidth-1:0] FirstGroup = FirstWord[ImageAddrWidth-1:2];
   localparam logic [GroupWidth-1:0] EndGroup = GroupWidth'(FirstGroup + Groups);
-
-  // Bin reduction over the pool
-  localparam int unsigned ReduceLevels = kw_idx_w(Comparators);
-  localparam int unsigned ReduceLeaves = 1 << ReduceLevels;
 
   typedef struct packed {
     logic                         valid;
@@ -80,17 +75,6 @@ module kw_binner
 
   // Bins of every lane as bit planes, one bit per lane
   typedef logic [BinWidth-1:0][Lanes-1:0] lane_bins_t;
-
-  // Config word of one pool entry
-  function automatic logic [31:0] image_word(pool_entry_t entry);
-    logic [31:0] word;
-    word = '0;
-    word[ValidBit] = entry.valid;
-    word[FeatureLsb+:FeatureIndexWidth] = entry.feature;
-    word[RankLsb+:RankWidth] = entry.rank;
-    word[ThresholdLsb+:FeatureWidth] = entry.threshold;
-    return word;
-  endfunction
 
   // ------------------------------------------------------------------
   // Shadow write decode
@@ -151,125 +135,80 @@ module kw_binner
   end
 
   // ------------------------------------------------------------------
-  // Comparators
+  // Comparators, one instance per pool row
 
-  // The comparator logic is written as loops over arrays, because Verilator turns every
-  // generate scope into flat code and the pool alone then made a million lines of C++. Every
-  // index on the left is the loop variable and the copy is picked with a conditional, so that
-  // synthesis unrolls each loop into the same per-comparator logic without wide shifters.
-  logic        [Comparators-1:0]                  select_present_d;
-  logic        [Comparators-1:0]                  select_present_q;
-  logic        [  LaneWidth-1:0]                  select_lane_d    [Comparators];
-  logic        [  LaneWidth-1:0]                  select_lane_q    [Comparators];
-  logic        [Comparators-1:0]                  at_or_above;
-  logic        [Comparators-1:0]                  boundary;
-  logic        [  RankWidth-1:0]                  rank             [Comparators];
-  logic        [      Lanes-1:0]                  lane_hit         [Comparators];
-  lane_bins_t                                     comparator_planes[Comparators];
+  localparam int unsigned ReadLevels = $clog2(Columns / GroupWords);
+  localparam int unsigned ReadOffsetWidth = ReadLevels > 0 ? ReadLevels : 1;
+  localparam int unsigned RowLevels = kw_idx_w(Rows);
+  localparam int unsigned RowCount = (Comparators + Columns - 1) / Columns;
 
-  // Checks only
-  logic        [Comparators-1:0]                  rank_overflow;
-  logic        [Comparators-1:0]                  select_empty;
+  // The first row's first comparator has no previous row to continue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [       RowCount-1:0]                row_at_or_above;
+  logic        [       RowCount-1:0][LaneWidth-1:0] row_select_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lane_bins_t  [       RowCount-1:0]                row_planes;
+  logic        [       RowCount-1:0][    Lanes-1:0] row_any;
+  logic        [       RowCount-1:0][    Lanes-1:0] row_multiple;
+  group_word_t [         Copies-1:0][ RowCount-1:0] row_words;
+  logic        [ReadOffsetWidth-1:0]                row_offset;
 
-  // Hold both copies of every entry
-  pool_entry_t [     Copies-1:0][Comparators-1:0] pool;
+  for (genvar row = 0; row < RowCount; row++) begin : g_row
+    localparam int unsigned Count = Comparators - row * Columns < Columns ?
+        Comparators - row * Columns : Columns;
 
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    for (genvar c = 0; c < Comparators; c++) begin : g_entry
-      pool_entry_t stored;
+    logic                        next_at_or_above;
+    logic        [LaneWidth-1:0] next_select_lane;
+    group_word_t [   Copies-1:0] words;
 
-      always_ff @(posedge clk) begin
-        if (write_copy[copy] && write_row[c/Columns] && write_column[c%Columns]) begin
-          stored <= write_entry;
-        end
-      end
-
-      assign pool[copy][c] = stored;
+    if (row + 1 < RowCount) begin : g_next
+      assign next_at_or_above = row_at_or_above[row+1];
+      assign next_select_lane = row_select_lane[row+1];
+    end else begin : g_last
+      assign next_at_or_above = 1'b0;
+      assign next_select_lane = '0;
     end
-  end
 
-  // Select each comparator's lane from the E4 map
-  always_comb begin
-    for (int c = 0; c < Comparators; c++) begin
-      logic                         valid;
-      logic [FeatureIndexWidth-1:0] feature;
+    kw_binner_group #(
+        .CFG         (CFG),
+        .COUNT       (Count),
+        .entry_t     (pool_entry_t),
+        .lane_bins_t (lane_bins_t),
+        .group_word_t(group_word_t)
+    ) u_group (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .write_i            (write_copy & {Copies{write_row[row]}}),
+        .write_column_i     (write_column),
+        .write_entry_i      (write_entry),
+        .map_context_i      (slot_map_i.context_id),
+        .map_present_i      (map_present),
+        .map_lane_plane_i   (map_lane_plane),
+        .context_i          (slot_i.context_id),
+        .lane_valid_i       (lane_valid),
+        .lane_value_plane_i (lane_value_plane),
+        .next_at_or_above_i (next_at_or_above),
+        .next_select_lane_i (next_select_lane),
+        .first_at_or_above_o(row_at_or_above[row]),
+        .first_select_lane_o(row_select_lane[row]),
+        .planes_o           (row_planes[row]),
+        .any_o              (row_any[row]),
+        .multiple_o         (row_multiple[row]),
+        .read_offset_i      (row_offset),
+        .read_o             (words)
+    );
 
-      valid = slot_map_i.context_id ? pool[1][c].valid : pool[0][c].valid;
-      feature = slot_map_i.context_id ? pool[1][c].feature : pool[0][c].feature;
-      select_present_d[c] = valid && map_present[feature];
-      for (int k = 0; k < LaneWidth; k++) begin
-        select_lane_d[c][k] = map_lane_plane[k][feature];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_present_q <= '0;
-    end else begin
-      select_present_q <= select_present_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    select_lane_q <= select_lane_d;
-  end
-
-  // Compare the selected lane's value with the threshold at E5
-  always_comb begin
-    for (int c = 0; c < Comparators; c++) begin
-      logic signed [FeatureWidth-1:0] threshold;
-      logic signed [FeatureWidth-1:0] value;
-
-      threshold = slot_i.context_id ? pool[1][c].threshold : pool[0][c].threshold;
-      for (int k = 0; k < FeatureWidth; k++) begin
-        value[k] = lane_value_plane[k][select_lane_q[c]];
-      end
-      at_or_above[c] = select_present_q[c] && value >= threshold;
-      rank[c] = slot_i.context_id ? pool[1][c].rank : pool[0][c].rank;
-    end
-  end
-
-  // End the run where the next comparator is below the value or reads another lane
-  logic [Comparators-1:0] continues;
-
-  always_comb begin
-    continues = '0;
-    for (int c = 0; c + 1 < Comparators; c++) begin
-      continues[c] = at_or_above[c+1] && select_lane_q[c+1] == select_lane_q[c];
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < Comparators; c++) begin
-      logic [BinWidth-1:0] bin;
-
-      boundary[c] = at_or_above[c] && !continues[c];
-      bin = BinWidth'(rank[c]) + 1'b1;
-
-      // Decode the lane with one compare per lane, because a variable shift would be offered to
-      // resource sharing in synthesis, which then runs for a long time
-      for (int l = 0; l < Lanes; l++) begin
-        lane_hit[c][l] = boundary[c] && select_lane_q[c] == LaneWidth'(l);
-      end
-
-      // Place the bin in the plane bit of its lane
-      for (int b = 0; b < BinWidth; b++) begin
-        comparator_planes[c][b] = bin[b] ? lane_hit[c] : '0;
-      end
-
-      rank_overflow[c] = boundary[c] && rank[c] == '1;
-      select_empty[c]  = select_present_q[c] && !lane_valid[select_lane_q[c]];
-    end
+    assign row_words[0][row] = words[0];
+    assign row_words[1][row] = words[1];
   end
 
   // ------------------------------------------------------------------
   // Bin of each lane
 
-  // OR the comparators in a balanced tree, since a lane has at most one boundary. The any and
-  // multiple bits only feed the boundary check.
-  for (genvar level = 0; level <= ReduceLevels; level++) begin : g_reduce
-    localparam int unsigned Nodes = ReduceLeaves >> level;
+  // OR the rows in a balanced tree, since a lane has at most one boundary. The any and multiple
+  // bits only feed the boundary check.
+  for (genvar level = 0; level <= RowLevels; level++) begin : g_reduce
+    localparam int unsigned Nodes = (1 << RowLevels) >> level;
 
     lane_bins_t [Nodes-1:0]            planes;
     // The root's any bits have no reader
@@ -279,10 +218,10 @@ module kw_binner
     logic       [Nodes-1:0][Lanes-1:0] multiple;
 
     for (genvar n = 0; n < Nodes; n++) begin : g_node
-      if (level == 0 && n < Comparators) begin : g_leaf
-        assign planes[n] = comparator_planes[n];
-        assign any[n] = lane_hit[n];
-        assign multiple[n] = '0;
+      if (level == 0 && n < RowCount) begin : g_leaf
+        assign planes[n] = row_planes[n];
+        assign any[n] = row_any[n];
+        assign multiple[n] = row_multiple[n];
       end else if (level == 0) begin : g_pad
         assign planes[n] = '0;
         assign any[n] = '0;
@@ -299,8 +238,8 @@ module kw_binner
   lane_bins_t             lane_bin;
   logic       [Lanes-1:0] lane_multiple;
 
-  assign lane_bin = g_reduce[ReduceLevels].planes[0];
-  assign lane_multiple = g_reduce[ReduceLevels].multiple[0];
+  assign lane_bin = g_reduce[RowLevels].planes[0];
+  assign lane_multiple = g_reduce[RowLevels].multiple[0];
 
   // ------------------------------------------------------------------
   // Bins per feature at E6
@@ -364,40 +303,30 @@ module kw_binner
   assign readback_hit = readback_i.valid && readback_group >= FirstGroup &&
       readback_group < EndGroup;
 
-  // Gather the image words of both copies
-  logic [GroupLeaves*GroupWords-1:0][31:0] pool_words[Copies];
+  // Select the addressed row of each copy, whose group the row has selected already
+  assign row_offset = ReadOffsetWidth'(readback_offset);
 
-  always_comb begin
-    for (int copy = 0; copy < Copies; copy++) begin
-      for (int c = 0; c < Comparators; c++) begin
-        pool_words[copy][c] = image_word(pool[copy][c]);
-      end
-      for (int c = Comparators; c < GroupLeaves * GroupWords; c++) begin
-        pool_words[copy][c] = '0;
-      end
+  localparam int unsigned RowSelectWidth = GroupLevels > ReadLevels ? GroupLevels - ReadLevels : 1;
+
+  group_word_t [Copies-1:0] readback_words;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_readback
+    if (GroupLevels > ReadLevels) begin : g_rows
+      kw_mux #(
+          .COUNT       (RowCount),
+          .WIDTH       ($bits(group_word_t)),
+          .SELECT_WIDTH(RowSelectWidth)
+      ) u_mux (
+          .data_i  (row_words[copy]),
+          .select_i(RowSelectWidth'(readback_offset >> ReadLevels)),
+          .data_o  (readback_words[copy])
+      );
+    end else begin : g_single
+      assign readback_words[copy] = row_words[copy][0];
     end
   end
 
-  // Select the addressed group of each copy with a mux tree over the group index
-  for (genvar level = 0; level <= GroupLevels; level++) begin : g_readback
-    localparam int unsigned Nodes = GroupLeaves >> level;
-
-    group_word_t [Copies-1:0][Nodes-1:0] words;
-
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-      if (level == 0) begin : g_leaf
-        assign words[copy] = pool_words[copy];
-      end else begin : g_pair
-        for (genvar n = 0; n < Nodes; n++) begin : g_node
-          assign words[copy][n] = readback_offset[level-1] ?
-              g_readback[level-1].words[copy][2*n+1] : g_readback[level-1].words[copy][2*n];
-        end
-      end
-    end
-  end
-
-  assign readback_d = !readback_hit ? '0 : readback_i.copy ?
-      g_readback[GroupLevels].words[1][0] : g_readback[GroupLevels].words[0][0];
+  assign readback_d = !readback_hit ? '0 : readback_i.copy ? readback_words[1] : readback_words[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,6 +338,11 @@ module kw_binner
 
   // ------------------------------------------------------------------
   // Assertions
+
+  // A pool row holds whole readback groups
+  if (Columns < GroupWords) begin : g_short_row
+    $error("a pool of %0d comparators has rows shorter than a readback group", Comparators);
+  end
 
   // A lane's run has at most one boundary when its thresholds ascend
   assert property (@(posedge clk) disable iff (!rst_n) lane_multiple == '0)
@@ -424,13 +358,5 @@ module kw_binner
         lane_i[map_lane_q[f]].valid && lane_i[map_lane_q[f]].feature == FeatureIndexWidth'(f))
     else $error("feature %0d map disagrees with its value lane", f);
   end
-
-  // A boundary at rank 31 would need a bin of 32
-  assert property (@(posedge clk) disable iff (!rst_n) rank_overflow == '0)
-  else $error("bin out of range at comparators %h", rank_overflow);
-
-  // A selected comparator reads a lane that carries a value
-  assert property (@(posedge clk) disable iff (!rst_n) select_empty == '0)
-  else $error("comparators %h select an empty lane", select_empty);
 
 endmodule

@@ -66,19 +66,39 @@ if {[llength $modules] != [llength $kept]} {
   exit 1
 }
 
-# Keep the subtree, flattened, under the unit name. The front-end instances are first moved into
-# a module of their own, whose ports are the kw_top nets that they share with the rest.
+proc selected {selection} {
+  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
+  return [expr {$listed eq "" ? {} : [split $listed "\n"]}]
+}
+
+# Keep the subtree under the unit name, flattened except for the per-tree, per-group and per-lane
+# blocks, which synthesis then maps one at a time instead of as one netlist of several hundred
+# thousand cells. The front-end instances are first moved into a module of their own, whose ports
+# are the kw_top nets that they share with the rest.
+set kept_types {kw_node_tree kw_binner_group kw_feature_lane}
+
 if {$unit eq "kw_front"} {
   hierarchy -top kw_top
   yosys proc
   set cells [lmap module $modules {string cat "kw_top/t:" $module}]
   submod -name kw_front {*}$cells
   hierarchy -top kw_front
-  flatten
+  set module kw_front
 } else {
   set module [lindex $modules 0]
   hierarchy -top $module
-  flatten
+}
+set blocks {}
+foreach name [split [string trim [tee -q -s result.string ls]] "\n"] {
+  set name [string trim $name]
+  set type [lindex [split $name \$] 0]
+  if {[lsearch -exact $kept_types $type] >= 0} {
+    setattr -mod -set keep_hierarchy 1 $name
+    lappend blocks $name
+  }
+}
+flatten -noscopeinfo
+if {$module ne $unit} {
   yosys rename $module $unit
 }
 yosys proc
@@ -90,11 +110,8 @@ demuxmap
 opt_clean
 
 # Count what the flow must find again: flop bits, RAM tiles and memories. A memory is written as an
-# array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond.
-proc selected {selection} {
-  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
-  return [expr {$listed eq "" ? {} : [split $listed "\n"]}]
-}
+# array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond. Every kept
+# block still has one instance here.
 set flop_bits 0
 foreach flop [selected {t:$*dff* t:$*dlatch* t:$sr}] {
   lassign [split $flop /] module cell
@@ -102,9 +119,43 @@ foreach flop [selected {t:$*dff* t:$*dlatch* t:$sr}] {
 }
 set tiles [llength [selected t:fakeregfile_128x64]]
 set memories [llength [selected {t:$mem* t:$memrd* t:$memwr* t:$meminit*}]]
-set ports [lmap port [selected x:*] {lindex [split $port /] 1}]
+set ports [lmap port [selected $unit/x:*] {lindex [split $port /] 1}]
 puts "extract: $unit has $flop_bits flop bits, $tiles RAM tiles, $memories memory cells"
 puts "extract: ports [lsort $ports]"
+
+# Merge kept blocks with identical bodies, so that each is mapped once. Source locations and
+# generated names are dropped first, because they differ between otherwise identical copies.
+if {[llength $blocks]} {
+  setattr -unset src
+  setattr -mod -unset src
+  yosys rename -enumerate
+  set bodies [dict create]
+  set merged 0
+  foreach name $blocks {
+    set type [lindex [split $name \$] 0]
+    set text [tee -q -s result.string dump $name]
+    set body [string range $text [string first "\n" $text [string first "module " $text]] end]
+    if {[dict exists $bodies $type $body]} {
+      chtype -map $name [dict get $bodies $type $body]
+      delete $name
+      incr merged
+    } else {
+      dict set bodies $type $body $name
+    }
+  }
+
+  # Give each remaining block a short name
+  foreach type [dict keys $bodies] {
+    set index 0
+    foreach {body name} [dict get $bodies $type] {
+      set short [expr {[dict size [dict get $bodies $type]] == 1 ? $type : "${type}_$index"}]
+      chtype -map $name $short
+      yosys rename $name $short
+      incr index
+    }
+  }
+  puts "extract: [llength $blocks] kept blocks, $merged merged into an identical one"
+}
 
 write_verilog -noattr $output
 puts "extract: $unit written to $output"

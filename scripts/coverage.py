@@ -90,6 +90,7 @@ def read_points(path):
             key, _, value = item.partition("\002")
             fields[key] = value
         fields["count"] = int(match.group(2))
+        fields["key"] = match.group(1)
         points.append(fields)
     return points
 
@@ -107,7 +108,7 @@ def point_lines(point):
 
 
 def read_exclusions(path):
-    """Each line: file glob | line, branch, branch:<arm> or all | text:<regex>, after:<regex> or file: | reason."""
+    """Each line: file glob | line, branch, branch:<arm> or all | text:, after:, function:<regex> or file: | reason."""
     rules = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
@@ -116,14 +117,14 @@ def read_exclusions(path):
         points, _, arm = fields[1].partition(":") if len(fields) == 4 else ("", "", "")
         if len(fields) != 4 or points not in ("line", "branch", "all") or (arm and points != "branch") \
                 or not fields[3]:
-            raise ValueError(f"{path}:{number}: expected 'file | line|branch[:arm]|all | text:RE, after:RE or file: | "
-                             "reason'")
+            raise ValueError(f"{path}:{number}: expected 'file | line|branch[:arm]|all | text:RE, after:RE, "
+                             "function:RE or file: | reason'")
         kind, _, pattern = fields[2].partition(":")
-        if kind not in ("text", "after", "file"):
-            raise ValueError(f"{path}:{number}: the match must be text:RE, after:RE or file:")
+        if kind not in ("text", "after", "function", "file") or (kind != "file") != bool(pattern):
+            raise ValueError(f"{path}:{number}: the match must be text:RE, after:RE, function:RE or file:")
         rules.append(
             {"where": f"{path}:{number}", "glob": fields[0], "points": points, "arm": arm, "kind": kind,
-             "regex": re.compile(pattern) if pattern else None, "reason": fields[3], "matched": 0}
+             "regex": re.compile(pattern) if pattern else None, "reason": fields[3], "matched": 0, "hit": []}
         )
     return rules
 
@@ -135,15 +136,22 @@ def source_text(path, cache):
 
 
 def excluded_lines(rule, text):
-    """Line numbers that an 'after' rule covers: from each matching line to the next endmodule."""
+    """Line numbers of an 'after' rule (a matching line to the next endmodule) or of a 'function' rule (the
+    function whose name matches, from its header to its endfunction)."""
+    if rule["kind"] == "function":
+        start = re.compile(rf"^\s*function\b[^;(]*\b(?:{rule['regex'].pattern})\s*\(")
+        end = re.compile(r"^\s*endfunction\b")
+    else:
+        start = rule["regex"]
+        end = re.compile(r"^\s*endmodule\b")
     lines = set()
     inside = False
     for number, line in enumerate(text, 1):
-        if not inside and rule["regex"].search(line):
+        if not inside and start.search(line):
             inside = True
         if inside:
             lines.add(number)
-            if re.match(r"\s*endmodule\b", line):
+            if end.search(line):
                 inside = False
     return lines
 
@@ -161,13 +169,15 @@ def is_excluded(point, kind, rules, cache):
         elif text is not None and rule["kind"] == "text":
             line = int(point["l"])
             hit = 0 < line <= len(text) and bool(rule["regex"].search(text[line - 1]))
-        elif text is not None and rule["kind"] == "after":
+        elif text is not None and rule["kind"] in ("after", "function"):
             key = (id(rule), point["f"])
             if key not in cache:
                 cache[key] = excluded_lines(rule, text)
             hit = int(point["l"]) in cache[key]
         if hit:
             rule["matched"] += 1
+            if point["count"] > 0:
+                rule["hit"].append(f"{point['f']}:{point['l']} {kind} {point.get('o', '')}".rstrip())
             return True
     return False
 
@@ -226,40 +236,132 @@ def user_bins(points):
     return groups
 
 
+def counted(point, rules, rtl_glob, cache):
+    """Whether a point counts towards the figures: a bin, or a line or branch of the RTL not excluded."""
+    kind = point.get("t")
+    if kind == "covergroup":
+        return True
+    if kind not in ("line", "branch") or not fnmatch.fnmatch(point.get("f", ""), rtl_glob):
+        return False
+    return not is_excluded(point, kind, rules, cache)
+
+
+def select(tests, runs, sim_bin, rules, rtl_glob, out):
+    """Write the fewest tests, cheapest first, whose runs reach every point that the whole list reached."""
+    built = sim_bin.stat().st_mtime
+    reached = {}
+    seconds = {}
+    considered = {}
+    cache = {}
+    for test in tests:
+        label = f"{test['name']}_{test['seed']}"
+        data = runs / label / "coverage.dat"
+        if not data.exists() or data.stat().st_mtime < built:
+            if test["known_issue"]:
+                continue
+            raise ValueError(f"{data} is missing or older than {sim_bin}; run make coverage first")
+        # A test that never creates the covergroups writes none of their bins, so judge each point as it comes
+        reached[label] = set()
+        for point in read_points(data):
+            if point["count"] > 0:
+                if point["key"] not in considered:
+                    considered[point["key"]] = counted(point, rules, rtl_glob, cache)
+                if considered[point["key"]]:
+                    reached[label].add(point["key"])
+        seconds[label] = max(last_seconds(test, runs), 1.0)
+    if not reached:
+        raise ValueError("no test wrote coverage data")
+
+    # Take the test that adds the most points per second until nothing is left, then drop any test that
+    # the others make redundant
+    goal = set().union(*reached.values())
+    chosen = []
+    have = set()
+    while have != goal:
+        best = max(reached, key=lambda label: (len(reached[label] - have) / seconds[label], -seconds[label]))
+        chosen.append(best)
+        have |= reached[best]
+    for label in sorted(chosen, key=lambda label: -seconds[label]):
+        others = [other for other in chosen if other != label]
+        if others and set().union(*(reached[other] for other in others)) == goal:
+            chosen = others
+
+    # Write the chosen lines of the whole list in its order
+    by_label = {f"{test['name']}_{test['seed']}": test for test in tests}
+    lines = [
+        "# Coverage tests for CI",
+        f"# Written by scripts/coverage.py --select-into from a run of every test of {TEST_LIST}.",
+        f"# These tests reach the {len(goal)} coverage points (line blocks, branches and bins) that the whole",
+        "# list reached.",
+        "# name seed known_issue [plusargs]",
+    ]
+    for label in (label for label in by_label if label in chosen):
+        test = by_label[label]
+        text = " ".join([test["name"], str(test["seed"]), "1" if test["known_issue"] else "0", *test["plusargs"]])
+        lines.append(f"{text:60s} # {seconds[label]:.0f} s")
+    out.write_text("\n".join(lines) + "\n")
+    return [by_label[label] for label in chosen], len(goal), sum(seconds[label] for label in chosen), \
+        sum(seconds.values())
+
+
+def check_subset(tests, whole):
+    """A list other than the whole one must copy its lines, so that its runs match the whole list's."""
+    lines = {(test["name"], test["seed"], test["known_issue"], tuple(test["plusargs"])) for test in whole}
+    return [f"{test['name']} seed {test['seed']} is not a line of {TEST_LIST}" for test in tests
+            if (test["name"], test["seed"], test["known_issue"], tuple(test["plusargs"])) not in lines]
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Run every top-level test with coverage and report it.")
-    parser.add_argument("--build-dir", type=Path, required=True)
+    parser = argparse.ArgumentParser(description="Run the top-level tests with coverage and report it.")
+    parser.add_argument("--build-dir", type=Path, required=True, help="folder of the runs and the report")
     parser.add_argument("--sim-bin", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--build-name", default="KW_CFG_SMALL")
+    parser.add_argument("--list", type=Path, default=TEST_LIST, help="tests to run, lines of the whole list")
     parser.add_argument("--rtl", default="rtl/*.sv", help="files that count, as a glob")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--report-only", action="store_true", help="report the merged data of the last run")
+    parser.add_argument("--select-into", type=Path,
+                        help="after a run of the whole list, write the tests that reach the same points")
     args = parser.parse_args()
     start = time.monotonic()
     failures = []
 
     # Refuse to run without its inputs
-    for path in (TEST_LIST, GENERATOR, args.exclusions, args.sim_bin):
+    for path in (TEST_LIST, args.list, GENERATOR, args.exclusions, args.sim_bin):
         if not path.exists():
             say(f"coverage: FAILED, {path} is missing")
             return 1
     if shutil.which("verilator_coverage") is None:
         say("coverage: FAILED, verilator_coverage is not on PATH")
         return 1
+    if args.select_into and args.list != TEST_LIST:
+        say(f"coverage: FAILED, --select-into needs a run of {TEST_LIST}")
+        return 1
     try:
-        tests = read_test_list(TEST_LIST)
+        whole = read_test_list(TEST_LIST)
+        tests = read_test_list(args.list)
         rules = read_exclusions(args.exclusions)
     except ValueError as error:
         say(f"coverage: FAILED, {error}")
         return 1
+    if not tests:
+        say(f"coverage: FAILED, {args.list} lists no test")
+        return 1
+    strays = check_subset(tests, whole)
+    if strays:
+        for stray in strays:
+            say(f"coverage: {stray}")
+        say("coverage: FAILED")
+        return 1
 
+    args.build_dir.mkdir(parents=True, exist_ok=True)
     runs = args.build_dir / "runs"
     merged = args.build_dir / "merged.dat"
     if not args.report_only:
         # Run every test of the list
-        say(f"coverage: running {len(tests)} tests at {args.build_name}, {args.jobs} at a time")
+        say(f"coverage: running {len(tests)} tests of {args.list} at {args.build_name}, {args.jobs} at a time")
         data_files = []
         tests.sort(key=lambda test: -last_seconds(test, runs))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -286,6 +388,8 @@ def main():
 
         # Merge and annotate with the standard tool
         say(f"coverage: merging {len(data_files)} data files into {merged}")
+        if merged.exists():
+            merged.unlink()
         subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, sorted(data_files))], check=True,
                        stdout=subprocess.DEVNULL)
         subprocess.run(["verilator_coverage", "--annotate", str(args.build_dir / "annotated"), "--annotate-min", "1",
@@ -301,16 +405,23 @@ def main():
 
     # Lines and branches of the RTL
     rows, total, excluded = report(points, rules, args.rtl, args.build_dir)
-    lines = [f"Coverage of {args.rtl} at {args.build_name}, {excluded} points excluded by {args.exclusions}",
+    lines = [f"Coverage of {args.rtl} at {args.build_name} from {len(tests)} tests of {args.list}",
              f"{'file':40s} {'lines':>19s}   {'branches':>19s}", *rows]
     if total[1] == 0 or total[3] == 0:
         failures.append("the data holds no line or branch point of the RTL")
     for kind, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
         if percent(hit, count) < TARGET:
             failures.append(f"{kind} at {percent(hit, count):.1f}%, under {TARGET:.0f}%")
+
+    # Exclusions, each of which must match only points that no test reached
+    lines.append("")
+    lines.append(f"{excluded} points excluded by {args.exclusions}")
     for rule in rules:
+        lines.append(f"  {rule['where']}: {rule['matched']} points")
         if rule["matched"] == 0:
             failures.append(f"exclusion {rule['where']} matches no coverage point")
+        for where in rule["hit"]:
+            failures.append(f"exclusion {rule['where']} matches {where}, which a test reached")
 
     # Cover points of the test plan
     groups = user_bins(points)
@@ -318,20 +429,35 @@ def main():
         failures.append("the data holds no covergroup bin")
     lines.append("")
     lines.append(f"{'covergroup':40s} {'bins hit':>10s}")
+    bins_hit = bins_all = 0
     for group in sorted(groups):
         bins = groups[group]
         hit = sum(1 for _, count in bins if count > 0)
+        bins_hit, bins_all = bins_hit + hit, bins_all + len(bins)
         lines.append(f"{group:40s} {hit:4d}/{len(bins):<4d}")
         for name, count in bins:
             if count == 0:
                 lines.append(f"  unhit {name}")
                 failures.append(f"bin {name} unhit")
+    lines.append(f"{'total':40s} {bins_hit:4d}/{bins_all:<4d}")
 
     text = "\n".join(lines) + "\n"
     (args.build_dir / "report.txt").write_text(text)
     say(text.rstrip())
     say(f"coverage: uncovered points in {args.build_dir / 'uncovered.txt'}, annotated sources in "
         f"{args.build_dir / 'annotated'}")
+
+    # Choose the tests for CI from this run
+    if args.select_into and not failures:
+        try:
+            chosen, goal, chosen_seconds, all_seconds = select(whole, runs, args.sim_bin, read_exclusions(args.exclusions),
+                                                               args.rtl, args.select_into)
+        except ValueError as error:
+            failures.append(str(error))
+        else:
+            say(f"coverage: wrote {len(chosen)} tests to {args.select_into}, which reach all {goal} points "
+                f"in {chosen_seconds:.0f} s of test time of the whole list's {all_seconds:.0f} s")
+
     say(f"coverage: {time.monotonic() - start:.0f} s in all")
     if failures:
         for failure in failures:

@@ -712,6 +712,16 @@ module tb_top;
       expect_reg(REG_ACT_BUY, i, 32'(buy), "INST_ACT.BUY");
       expect_reg(REG_ACT_SELL, i, 32'(sell), "INST_ACT.SELL");
     end
+
+    // Write CTRL without COMMIT, which must leave the entry as it was
+    cam_commit(0, 64'h0123_4567_89AB_CDEF, 1'b1, 1'b0);
+    reg_write(REG_CAM_KEY_LO, 0, 32'h5555_5555);
+    reg_write(REG_CAM_CTRL, 0, 32'h4);
+    expect_reg(REG_CAM_CTRL, 0, 32'h2, "INST_CAM.CTRL after a write without COMMIT");
+    expect_reg(REG_CAM_KEY_LO, 0, 32'h89AB_CDEF, "INST_CAM.KEY_LO after a write without COMMIT");
+    cam_commit(0, 64'h0123_4567_89AB_CDEF, 1'b0, 1'b1);
+    reg_write(REG_CAM_CTRL, 0, 32'h6);
+    expect_reg(REG_CAM_CTRL, 0, 32'h0, "INST_CAM.CTRL after VALID without COMMIT");
     for (int n = 0; n < 64; n++) begin
       int unsigned w = rng.below(ImageWords);
       bit [31:0] value = 32'(rng.next());

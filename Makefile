@@ -39,11 +39,16 @@ ELAB_BUILD ?= KW_CFG_PNR
 ELAB_TIMEOUT ?= 600
 ELAB_MEMORY_KB ?= 12582912
 
-# Coverage build, at a reduced size so that every test fits the time of a CI run
+# Coverage build, at a reduced size so that every test fits the time of a CI run. Its evaluation
+# code builds at -O0, because at this size that cuts the build to about a third while the tests
+# run only about twice as long, and CI runs few of them.
 COV_BUILD ?= KW_CFG_SMALL
+COV_OPT ?= -O0
 COV_DIR := $(BUILD_DIR)/coverage
 COV_BIN := $(COV_DIR)/sim/Vtb_top
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+# CI runs only the tests of this list, which make coverage-select chooses from a run of every test
+COV_CI_LIST := dv/coverage/ci_tests.txt
 
 # Synthesis and layout
 UNIT ?=
@@ -54,16 +59,19 @@ PNR_DIR := $(BUILD_DIR)/pnr
 # Virtual memory cap of every synthesis and layout process, in KB
 SYNTH_MEMORY_KB ?= 20971520
 
-.PHONY: help ci lint elab test targets sim coverage formal mutants synth synth-unit pnr clean
+.PHONY: help ci lint elab test targets sim coverage coverage-ci coverage-select formal mutants synth synth-unit pnr \
+	clean
 
 help:
-	@echo "make ci                  lint, elab, test and formal, as CI runs them"
+	@echo "make ci                  lint, elab, test, formal and coverage-ci, as CI runs them"
 	@echo "make lint                Verilator -Wall and slang on the shipped, layout and proof builds"
 	@echo "make elab                Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test                unit and top-level tests of dv/tests/tests.txt"
 	@echo "make test TEST=n SEED=s  one test (a top-level test, or a unit testbench by its folder name)"
 	@echo "make targets             the four targets at full length on the shipped build (not in CI)"
 	@echo "make coverage            line, branch and cover-point coverage of every test at $(COV_BUILD)"
+	@echo "make coverage-ci         the same targets from the tests of $(COV_CI_LIST), as CI runs them"
+	@echo "make coverage-select     make coverage, then rewrite $(COV_CI_LIST)"
 	@echo "make formal              SymbiYosys proofs at the proof build"
 	@echo "make mutants [MUTANT=n]  the mutant table, each mutant on its own copy at the reduced build"
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
@@ -71,7 +79,7 @@ help:
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
-ci: lint elab test formal
+ci: lint elab test formal coverage-ci
 
 lint:
 	@scripts/lint.sh $(BUILD_DIR)/lint
@@ -131,9 +139,10 @@ targets:
 # Line, branch and user coverage of the top-level tests
 $(COV_BIN): $(RTL_DEPS) $(TB_DEPS)
 	@mkdir -p $(@D)
-	@echo "coverage: building tb_top at $(COV_BUILD) with line and user coverage, log in $(@D)/build.log"
+	@echo "coverage: building tb_top at $(COV_BUILD) with line and user coverage at $(COV_OPT), log in $(@D)/build.log"
 	@start=$$(date +%s); \
-	if verilator $(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user +define+KW_BUILD=$(COV_BUILD) \
+	if verilator $(subst OPT_FAST=$(SIM_OPT),OPT_FAST=$(COV_OPT),$(VERILATOR_SIM_FLAGS)) \
+		--coverage-line --coverage-user +define+KW_BUILD=$(COV_BUILD) \
 		--top-module tb_top -Mdir $(@D) -o Vtb_top \
 		$(WAIVERS) -f $(FILE_LIST) -f $(TB_LIST) $(call c_sources,$(TB_LIST)) >$(@D)/build.log 2>&1; then \
 		echo "coverage: built in $$(( $$(date +%s) - start )) s"; \
@@ -145,6 +154,14 @@ $(COV_BIN): $(RTL_DEPS) $(TB_DEPS)
 coverage: $(COV_BIN)
 	@$(PYTHON) scripts/coverage.py --build-dir $(COV_DIR) --sim-bin $(COV_BIN) --jobs $(NPROC) \
 		--exclusions $(COV_EXCLUSIONS) --build-name $(COV_BUILD)
+
+coverage-ci: $(COV_BIN)
+	@$(PYTHON) scripts/coverage.py --build-dir $(COV_DIR)/ci --list $(COV_CI_LIST) --sim-bin $(COV_BIN) \
+		--jobs $(NPROC) --exclusions $(COV_EXCLUSIONS) --build-name $(COV_BUILD)
+
+coverage-select: $(COV_BIN)
+	@$(PYTHON) scripts/coverage.py --build-dir $(COV_DIR) --sim-bin $(COV_BIN) --jobs $(NPROC) \
+		--exclusions $(COV_EXCLUSIONS) --build-name $(COV_BUILD) --select-into $(COV_CI_LIST)
 
 # Proofs at the proof build, three solver runs at a time
 FORMAL_JOBS ?= 3

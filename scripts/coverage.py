@@ -286,7 +286,7 @@ def select(tests, runs, sim_bin, rules, rtl_glob, out):
         if others and set().union(*(reached[other] for other in others)) == goal:
             chosen = others
 
-    # Write the chosen lines of the whole list in its order
+    # Write the chosen lines longest first, the order in which a run without earlier times starts them
     by_label = {f"{test['name']}_{test['seed']}": test for test in tests}
     lines = [
         "# Coverage tests for CI",
@@ -295,7 +295,7 @@ def select(tests, runs, sim_bin, rules, rtl_glob, out):
         "# list reached.",
         "# name seed known_issue [plusargs]",
     ]
-    for label in (label for label in by_label if label in chosen):
+    for label in sorted(chosen, key=lambda label: -seconds[label]):
         test = by_label[label]
         text = " ".join([test["name"], str(test["seed"]), "1" if test["known_issue"] else "0", *test["plusargs"]])
         lines.append(f"{text:60s} # {seconds[label]:.0f} s")

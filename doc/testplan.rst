@@ -152,8 +152,8 @@ Tests
    * - ``registers``
      - reset values, RW and unimplemented bits, RO words, SLVERR for holes, bad strobes and RO
        writes, ``CTX_ARM`` read, a write and a read accepted together, ``IRQ_STATUS`` RW1C and
-       ``irq``, ``INST_CAM`` staging and readback, ``INST_ACT`` sign extension, ``SHADOW``
-       readback, then traffic with counter checks
+       ``irq``, ``INST_CAM`` staging and readback, a ``CTRL`` write without ``COMMIT``, ``INST_ACT``
+       sign extension, ``SHADOW`` readback, then traffic with counter checks
      - every register of the map, SLVERR, counter ``LO`` and ``HI``
    * - ``random``
      - random gaps and every frame kind: VLAN, IP options, bad checksum, fragments, filtered
@@ -212,7 +212,7 @@ Tests
    * - ``saturation``
      - offsets, shifts and thresholds that saturate features at both ends, bias near the score
        limits. Seed 5 makes eight swaps with a fresh model every second swap, so that it draws
-       several biases
+       several biases, and seed 7 draws the bias next to the upper limit
      - sat16 and sat22 at both ends
    * - ``missing_features``
      - disabled features and descriptors, flagged passes
@@ -330,35 +330,53 @@ Coverage
 and 64 comparators, every other size as shipped) with Verilator's ``--coverage-line`` and
 ``--coverage-user``. It runs every test of ``dv/tests/tests.txt`` with the plusargs of its line,
 ``NPROC`` at a time and the longest of the previous run first, so the long tests run at their CI
-sizes and none is shortened further. Each run
-writes its own data file, and ``verilator_coverage`` merges them and writes annotated sources.
-``scripts/coverage.py`` then reads the merged data file and prints the lines and branches covered
-in each file of ``rtl/`` and in total, and the bins of every covergroup. The testbench, the bound
+sizes and none is shortened further. Each run writes its own data file, and ``verilator_coverage``
+merges them and writes annotated sources. ``scripts/coverage.py`` then reads the merged data file
+and prints the lines and branches covered in each file of ``rtl/`` and in total, the number of
+points that each exclusion removed, and the bins of every covergroup. The testbench, the bound
 properties of ``dv/formal/`` and Verilator's own library do not count.
 
 The run fails when lines or branches are under 90% in total, when any covergroup bin is unhit, when
 a test fails that is not marked as a known issue, when a test other than a known issue writes no
-data, when an exclusion matches no point, or when a line of the data file cannot be parsed. A known
-issue that stops with an error writes no data, so its coverage is missing from the total. You find
-the report in ``coverage/report.txt`` of the build folder, every point left unhit in
-``coverage/uncovered.txt`` and the annotated sources in ``coverage/annotated/``.
+data, when an exclusion matches no point or matches a point that a test reached, or when a line of
+the data file cannot be parsed. A known issue that stops with an error writes no data, so its
+coverage is missing from the total. You find the report in ``coverage/report.txt`` of the build
+folder, every point left unhit in ``coverage/uncovered.txt`` and the annotated sources in
+``coverage/annotated/``.
 
 Verilator places its line points on blocks of procedural code, and a source line counts as covered
 when a block that contains it ran. A continuous assignment has no line point. Its conditional
 operators have branch points (``cond_then`` and ``cond_else``), as do the arms of every ``if`` and
 ``case``. Toggle, expression and FSM coverage are not measured.
 
+Coverage in CI
+~~~~~~~~~~~~~~
+
+CI runs ``make coverage-ci``. It builds the same testbench, runs only the tests of
+``dv/coverage/ci_tests.txt`` and applies the same checks. Every line of that list must be a line of
+``dv/tests/tests.txt``, so each test runs exactly as it does in the whole list, and CI still runs
+every test at the shipped size in ``make test``.
+
+``make coverage-select`` runs ``make coverage`` and then writes the CI list from the data file of
+each test. It takes first the test that adds the most new points (line blocks, branches and bins)
+per second of its run, until the chosen tests reach every point that the whole list reached, and
+then drops any test that the others make redundant. Run it and commit the list after a change to
+the RTL or the tests. A list left stale still has to meet the targets in CI, but it can reach fewer
+points than the whole list without failing, so the results below come from ``make coverage``.
+
 Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.txt`` lists every excluded point with its reason. An exclusion names a
 file (a glob), the kind of point (``line``, ``branch``, ``branch:`` and an arm such as ``else``, or
-``all``) and a match. The match is a regular expression on the first source line of the point, or a
-regular expression that starts a region running to the next ``endmodule``, or the whole file. No
-exclusion uses a line number, so they survive edits of the RTL, and the run fails when one of them
-no longer matches. Only points that no test can reach are excluded: property declarations, which
-Verilator counts as blocks that never run, constant functions called at elaboration, a ``case``
-default that no state encoding reaches, and an arm for builds with fewer message types.
+``all``) and a match. The match is a regular expression on the first source line of the point, a
+regular expression that starts a region running to the next ``endmodule``, the name of a function
+(its lines from the header to ``endfunction``), or the whole file. No exclusion uses a line number,
+so they survive edits of the RTL. The run fails when an exclusion no longer matches, and when it
+matches a point that a test reached, because only points that no test can reach are excluded:
+property declarations, which Verilator counts as blocks that never run, the constant functions of
+``kw_tree`` and ``kw_ctx_crc`` that are called only at elaboration, a ``case`` default that no
+state encoding reaches, and an arm for builds with fewer message types.
 
 Cover points
 ~~~~~~~~~~~~
@@ -425,11 +443,13 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
 Results
 ~~~~~~~
 
-The run below excluded 55 points: 47 on property declarations, 6 in the constant functions of
-``kw_tree``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. The known
-issue ``reset`` wrote no data. Every bin of every covergroup was hit.
+The run below passed every one of the 45 tests of the list and excluded 58 points: 47 on property
+declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant function of
+``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. Every
+point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
+``kw_mux`` has branch points only, because its logic is continuous assignments.
 
-.. list-table:: One ``make coverage`` run at ``KW_CFG_SMALL`` with ``NPROC=3`` on 8 shared cores
+.. list-table:: ``make coverage-select NPROC=2`` at ``KW_CFG_SMALL``, with the CI list from the same run
    :header-rows: 1
 
    * - File
@@ -440,13 +460,13 @@ issue ``reset`` wrote no data. Every bin of every covergroup was hit.
      - 26/26 (100.0%)
    * - ``kw_axil_slave.sv``
      - 40/40 (100.0%)
-     - 26/28 (92.9%)
+     - 28/28 (100.0%)
    * - ``kw_binner.sv``
-     - 75/75 (100.0%)
-     - 20/20 (100.0%)
+     - 18/18 (100.0%)
+     - 18/18 (100.0%)
    * - ``kw_csr.sv``
      - 95/95 (100.0%)
-     - 49/50 (98.0%)
+     - 50/50 (100.0%)
    * - ``kw_ctx.sv``
      - 71/71 (100.0%)
      - 34/34 (100.0%)
@@ -457,28 +477,31 @@ issue ``reset`` wrote no data. Every bin of every covergroup was hit.
      - 11/11 (100.0%)
      - 2/2 (100.0%)
    * - ``kw_extract.sv``
-     - 50/50 (100.0%)
-     - 28/28 (100.0%)
+     - 41/41 (100.0%)
+     - 26/26 (100.0%)
    * - ``kw_extract_table.sv``
-     - 34/34 (100.0%)
+     - 28/28 (100.0%)
      - 16/16 (100.0%)
    * - ``kw_feature.sv``
-     - 111/111 (100.0%)
-     - 32/32 (100.0%)
+     - 39/39 (100.0%)
+     - 34/34 (100.0%)
    * - ``kw_ingress.sv``
-     - 50/50 (100.0%)
-     - 68/68 (100.0%)
+     - 37/37 (100.0%)
+     - 62/62 (100.0%)
    * - ``kw_instcam.sv``
-     - 13/13 (100.0%)
-     - 26/26 (100.0%)
+     - 10/10 (100.0%)
+     - 22/22 (100.0%)
    * - ``kw_log_fifo.sv``
      - 4/4 (100.0%)
      - 10/10 (100.0%)
    * - ``kw_msgsplit.sv``
      - 42/42 (100.0%)
      - 32/32 (100.0%)
+   * - ``kw_mux.sv``
+     - 0/0 (100.0%)
+     - 18/18 (100.0%)
    * - ``kw_node.sv``
-     - 15/15 (100.0%)
+     - 6/6 (100.0%)
      - 20/20 (100.0%)
    * - ``kw_ram_1r1w.sv``
      - 1/1 (100.0%)
@@ -487,24 +510,60 @@ issue ``reset`` wrote no data. Every bin of every covergroup was hit.
      - 1/1 (100.0%)
      - 2/2 (100.0%)
    * - ``kw_state.sv``
-     - 99/99 (100.0%)
+     - 84/84 (100.0%)
      - 47/47 (100.0%)
    * - ``kw_tree.sv``
-     - 23/23 (100.0%)
-     - 22/22 (100.0%)
+     - 24/24 (100.0%)
+     - 26/26 (100.0%)
    * - total
-     - 848/848 (100.0%)
-     - 496/499 (99.4%)
+     - 665/665 (100.0%)
+     - 509/509 (100.0%)
 
-Three branches are not reached. Two are the arms of ``kw_axil_slave`` that hold ``BVALID`` and
-``RVALID`` while the master holds ``BREADY`` or ``RREADY`` low, because the testbench's AXI4-Lite
-master is always ready for a response. The third is a write of ``INST_CAM[i].CTRL`` without
-``COMMIT`` in ``kw_csr``, which no test makes.
+``make coverage-ci`` reached the same figures from the 10 tests of the CI list.
 
-The build took 575 s (42 s of Verilator, the rest C++ compilation on 3 jobs) and the tests 100 s,
-so the whole target took about 11 minutes. The longest test is ``rate`` (46 s). An earlier run on
-the same machine under a heavier load from other jobs needed 713 s and 340 s. The run has not been
-timed with all 8 cores free.
+The times below were measured with ``NPROC=2`` on 8 cores that other jobs kept at a load average
+of 20 to 50, so they are well above what a quiet machine needs. CPU time is the user and system
+time of the make command and all its children, z3 included. The two ``make coverage-ci`` runs
+used the same 10 tests.
+
+.. list-table:: Coverage runs at ``KW_CFG_SMALL`` with ``NPROC=2`` on a shared machine
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Tests
+     - Wall
+     - CPU
+   * - ``make coverage-select``, evaluation code at -O1
+     - 1,270 s
+     - 462 s
+     - 1,736 s
+     - not measured
+   * - ``make coverage-ci``, -O1
+     - 1,067 s
+     - 70 s
+     - 1,138 s
+     - 1,190 s
+   * - ``make coverage-ci``, -O0
+     - 311 s
+     - 161 s
+     - 473 s
+     - 507 s
+   * - ``make coverage``, -O0, build reused
+     - none
+     - 1,097 s
+     - 1,099 s
+     - 1,159 s
+
+At -O0 the build takes about a third of its time at -O1 and the tests about twice theirs, so the
+coverage build compiles its evaluation code at -O0 (``COV_OPT``). At -O0 the build needs about
+300 s of CPU time, most of it in C++ files compiled side by side, and the 10 tests of the CI list
+about 200 s. From these CPU times, ``make coverage-ci`` should take about 3 minutes on 8 quiet
+cores and about 5 minutes on 2. The whole list needs about 1,150 s of CPU time, and its longest
+test, ``rate``, ran for 267 s on its own, so ``make coverage`` should take about 6 minutes on 8
+cores and about 13 on 2. These are estimates, because no run was made on a quiet machine. A run
+whose folder holds no earlier times starts its tests in the order of the list, so the CI list is
+written longest first.
 
 Proofs
 ------

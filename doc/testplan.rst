@@ -449,7 +449,7 @@ declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant func
 point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
 ``kw_mux`` has branch points only, because its logic is continuous assignments.
 
-.. list-table:: ``make coverage-select NPROC=2`` at ``KW_CFG_SMALL``, with the CI list from the same run
+.. list-table:: ``make coverage NPROC=2`` at ``KW_CFG_SMALL``
    :header-rows: 1
 
    * - File
@@ -519,7 +519,8 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
      - 665/665 (100.0%)
      - 509/509 (100.0%)
 
-``make coverage-ci`` reached the same figures from the 10 tests of the CI list.
+``make coverage-ci`` reached the same figures from the 10 tests of the CI list, which was chosen
+from the run at -O0 in the table below.
 
 The times below were measured with ``NPROC=2`` on 8 cores that other jobs kept at a load average
 of 20 to 50, so they are well above what a quiet machine needs. CPU time is the user and system

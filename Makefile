@@ -68,7 +68,7 @@ help:
 	@echo "make mutants [MUTANT=n]  the mutant table, each mutant on its own copy at the reduced build"
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
-	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
+	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal
@@ -178,11 +178,17 @@ synth-unit:
 	@ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh synth $(UNIT) KW_CFG $(SYN_DIR)/$(UNIT)
 	@$(PYTHON) scripts/synth_table.py --syn-dir $(SYN_DIR) $(UNIT)
 
-# Layout of each unit at the layout build
+# Layout of each unit (or one with UNIT=) at the layout build, with NUM_CORES router and placer
+# threads. Every unit is run, and the target fails if any of them does.
+NUM_CORES ?= $(NPROC)
+
 pnr:
-	@for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
-		(ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit) || exit 1; \
-	done
+	@failed=""; \
+	for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
+		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit) || \
+			failed="$$failed $$unit"; \
+	done; \
+	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -10,6 +10,7 @@ root=$(pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 file_list=rtl/kw_top.f
 export TMPDIR=/tmp
+cores=${NUM_CORES:-$(nproc)}
 start=$(date +%s)
 time_format="Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB."
 
@@ -42,7 +43,7 @@ fi
 # Run ORFS
 orfs() {
   make --no-print-directory -C "$work" -f "$flow_home/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" FLOW_HOME="$flow_home" NUM_CORES="$(nproc)" \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" FLOW_HOME="$flow_home" NUM_CORES="$cores" \
     KW_ROOT="$root" KW_UNIT="$design" KW_BUILD="$build" KW_SOURCES="$sources" "$@"
 }
 say "ORFS synthesis of $design at $build, log in $work/orfs_synth.log"
@@ -74,13 +75,56 @@ say "synthesized in $(($(date +%s) - start)) s, timing report in $work/timing.rp
 
 # Lay out
 if [[ $mode == pnr ]]; then
-  say "ORFS layout of $design, log in $work/orfs_pnr.log"
+  layout_start=$(date +%s)
+
+  # Start from the floorplan, because ORFS does not see a changed layout setting
+  orfs clean_floorplan clean_place clean_cts clean_route clean_finish \
+    >"$work/orfs_clean.log" 2>&1 || {
+    say "FAILED to clear the last layout, log in $work/orfs_clean.log"
+    exit 1
+  }
+  say "ORFS layout of $design with $cores threads, log in $work/orfs_pnr.log"
   orfs finish >"$work/orfs_pnr.log" 2>&1 || {
     tail -20 "$work/orfs_pnr.log"
     say "FAILED in ORFS layout"
     exit 1
   }
-  report="$work/reports/asap7/$design/base/6_finish.rpt"
-  grep -m4 -i -E 'design area|^tns|^wns|worst slack' "$report" | sed "s/^/$mode: /" || true
-  say "laid out in $(($(date +%s) - start)) s, reports in $work/reports"
+  say "laid out in $(($(date +%s) - layout_start)) s"
+
+  # Sum the stage times and take the largest peak memory of the stage logs
+  logs="$work/logs/asap7/$design/base"
+  grep -h "Peak memory" "$logs"/[2-6]_*.log | awk '
+    {
+      elapsed = $3
+      sub(/\[.*/, "", elapsed)
+      split(elapsed, parts, ":")
+      seconds = 0
+      for (i = 1; i in parts; i++) seconds = seconds * 60 + parts[i]
+      total += seconds
+      memory = $0
+      sub(/.*Peak memory: /, "", memory)
+      sub(/KB.*/, "", memory)
+      if (memory + 0 > peak) peak = memory + 0
+      stages++
+    }
+    END {
+      if (stages == 0) exit 1
+      printf "pnr: %d stage logs, %.0f s of layout, peak memory %.1f GB\n", stages, total,
+        peak / 1048576
+    }' || {
+    say "FAILED, no stage times in $logs"
+    exit 1
+  }
+
+  # Check the routed design at both corners
+  say "sign-off checks, log in $work/report.log"
+  KW_SUMMARY="$work/summary.txt" orfs run RUN_SCRIPT="$root/syn/pnr/report.tcl" \
+    >"$work/report.log" 2>&1 || report_failed=1
+  grep -E "^pnr:" "$work/report.log" || true
+  if [[ -n ${report_failed:-} ]]; then
+    grep -E "^\[ERROR|^Error" "$work/report.log" | head -5 || true
+    say "FAILED sign-off, log in $work/report.log"
+    exit 1
+  fi
+  say "passed, reports in $work/reports"
 fi

@@ -21,6 +21,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(KW_ROOT)/syn/pnr/macros.tcl
 
 # Corners
 export CORNER = WC
@@ -29,6 +30,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+# A unit with many ports for its cells gets a lower utilization, so that its die edge holds every
+# pin at the placer's spacing of two tracks (about nine pins per micron of perimeter).
+KW_UTILIZATION_kw_msgsplit = 20
+KW_UTILIZATION_kw_ctx = 20
+KW_UTILIZATION_kw_ingress = 30
+KW_UTILIZATION_kw_state = 35
+export CORE_UTILIZATION ?= $(or $(KW_UTILIZATION_$(KW_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
+
+# Timing repair
 export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 20

@@ -1,0 +1,107 @@
+# Layout sign-off checks
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+set failed {}
+proc fail {reason} {
+  upvar #0 failed failed
+  lappend failed $reason
+  puts "pnr: FAILED, $reason"
+}
+
+# Read the extracted parasitics
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+  set parasitics "extracted (OpenRCX)"
+} else {
+  fail "no extracted parasitics in $spef"
+  estimate_parasitics -global_routing
+  set parasitics "global route estimate"
+}
+
+# Check that every net is routed
+if {![design_is_routed]} {
+  fail "unrouted nets"
+  set routed no
+} else {
+  set routed yes
+}
+
+# Read the router violation count from the detailed route metrics
+set metrics $::env(LOG_DIR)/5_2_route.json
+set drc ""
+if {[file exists $metrics]} {
+  set channel [open $metrics]
+  set text [read $channel]
+  close $channel
+  regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} $text -> drc
+}
+if {$drc eq ""} {
+  fail "no router violation count in $metrics"
+  set drc unknown
+} elseif {$drc > 0} {
+  fail "$drc router violations"
+}
+
+# Count the cells that carry logic
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+}
+set core [[ord::get_db_block] getCoreArea]
+set core_area [expr {[$core dx] * [$core dy] / pow([[ord::get_db_block] getDbUnitsPerMicron], 2)}]
+
+# Report the worst and total negative slack of each corner
+puts "pnr: $::env(DESIGN_NAME): $cells cells, $macros macros, [format %.1f $core_area] um2 core,\
+  routed $routed, $drc router violations, parasitics $parasitics"
+set worst {}
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set wns [sta::worst_slack -corner $corner $min_max]
+    set tns [sta::total_negative_slack -corner $corner $min_max]
+    puts [format "pnr: %s %s worst slack %.1f ps, total negative slack %.1f ps" \
+      $corner $check $wns $tns]
+    lappend worst "${corner}_${check}_wns=[format %.1f $wns]" \
+      "${corner}_${check}_tns=[format %.1f $tns]"
+    if {$wns < 0} {
+      fail "negative $check slack at $corner"
+    }
+  }
+}
+if {[lsort $::env(CORNERS)] ne {BC WC}} {
+  fail "corners $::env(CORNERS) are not the slow and fast corners"
+}
+
+# Report the electrical rule violations
+set slew [sta::max_slew_violation_count]
+set capacitance [sta::max_capacitance_violation_count]
+puts "pnr: $slew slew and $capacitance capacitance violations"
+
+# Write the summary for the README table
+set summary [open $::env(KW_SUMMARY) w]
+puts $summary "cells=$cells macros=$macros core_um2=[format %.1f $core_area] routed=$routed\
+  drc=$drc $worst slew=$slew capacitance=$capacitance failed=[llength $failed]"
+close $summary
+
+# Report the worst paths
+foreach min_max {max min} {
+  report_checks -path_delay $min_max -sort_by_slack -group_path_count 20 -endpoint_path_count 1 \
+    -format end
+  report_checks -path_delay $min_max -sort_by_slack -group_path_count 3 \
+    -format full_clock_expanded -fields {slew cap fanout}
+}
+if {[llength $failed]} {
+  exit 1
+}

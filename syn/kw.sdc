@@ -11,6 +11,24 @@ set_clock_uncertainty 50 [get_clocks clk]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
+# Clock reference of the ports
+# A unit is laid out alone, but the registers beyond its ports sit on the same balanced clock tree,
+# so port delays are taken from the clock arrival at one of the unit's own flops. With an ideal
+# clock that arrival is the clock edge, and after clock tree synthesis it carries each corner's
+# insertion delay, which the far register would see too. The clock uncertainty covers the skew
+# between them.
+set reference {}
+set flop_clocks {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    dict set flop_clocks [get_full_name $pin] $pin
+  }
+}
+if {[dict size $flop_clocks]} {
+  set first [lindex [lsort [dict keys $flop_clocks]] 0]
+  set reference [list -reference_pin [dict get $flop_clocks $first]]
+}
+
 # Registered boundaries
 # Every unit output except the three below leaves a register, and every top-level port meets a
 # register in the MAC or the order-entry logic. A maximum of a fifth of the period covers the far
@@ -21,10 +39,10 @@ set boundary_max [expr {0.2 * $clock_period}]
 set input_min 20
 set output_min -20
 
-set_input_delay -clock clk -max $boundary_max $inputs
-set_input_delay -clock clk -min $input_min $inputs
-set_output_delay -clock clk -max $boundary_max $outputs
-set_output_delay -clock clk -min $output_min $outputs
+set_input_delay -clock clk {*}$reference -max $boundary_max $inputs
+set_input_delay -clock clk {*}$reference -min $input_min $inputs
+set_output_delay -clock clk {*}$reference -max $boundary_max $outputs
+set_output_delay -clock clk {*}$reference -min $output_min $outputs
 
 # Combinational crossings between units
 # Five unit outputs are not registered. Each crossing gets one period, shared between the
@@ -34,12 +52,12 @@ proc kw_budget {pattern direction delay} {
   if {$direction eq "in"} {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports]} {
-      set_input_delay -clock clk -max $delay $ports
+      set_input_delay -clock clk {*}$::reference -max $delay $ports
     }
   } else {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports]} {
-      set_output_delay -clock clk -max $delay $ports
+      set_output_delay -clock clk {*}$::reference -max $delay $ports
     }
   }
 }

@@ -47,9 +47,12 @@ if {$drc eq ""} {
 }
 
 # Count the cells that carry logic
+set block [ord::get_db_block]
+set square_microns [expr {pow([$block getDbUnitsPerMicron], 2)}]
 set cells 0
 set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
+set cell_area 0.0
+foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
     continue
@@ -59,13 +62,16 @@ foreach inst [[ord::get_db_block] getInsts] {
   } else {
     incr cells
   }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $square_microns}]
+  set cell_area [expr {$cell_area + $area}]
 }
-set core [[ord::get_db_block] getCoreArea]
-set core_area [expr {[$core dx] * [$core dy] / pow([[ord::get_db_block] getDbUnitsPerMicron], 2)}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $square_microns}]
 
 # Report the worst and total negative slack of each corner
-puts "pnr: $::env(DESIGN_NAME): $cells cells, $macros macros, [format %.1f $core_area] um2 core,\
-  routed $routed, $drc router violations, parasitics $parasitics"
+puts "pnr: $::env(DESIGN_NAME): $cells cells, $macros macros, [format %.1f $cell_area] um2 of cells\
+  and macros in [format %.1f $core_area] um2 of core, routed $routed, $drc router violations,\
+  parasitics $parasitics"
 set worst {}
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
@@ -91,7 +97,8 @@ puts "pnr: $slew slew and $capacitance capacitance violations"
 
 # Write the summary for the README table
 set summary [open $::env(KW_SUMMARY) w]
-puts $summary "cells=$cells macros=$macros core_um2=[format %.1f $core_area] routed=$routed\
+puts $summary "cells=$cells macros=$macros area_um2=[format %.1f $cell_area]\
+  core_um2=[format %.1f $core_area] routed=$routed\
   drc=$drc $worst slew=$slew capacitance=$capacitance failed=[llength $failed]"
 close $summary
 

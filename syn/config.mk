@@ -42,4 +42,6 @@ export PLACE_DENSITY ?= 0.60
 # Timing repair
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
+export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl

@@ -54,7 +54,7 @@ checks as CI.
 | `make mutants [MUTANT=<id>]` | the rows of `dv/mutants/mutants.tsv`, each applied to its own copy of the sources and run against its test at `KW_CFG_SMALL` (not in CI) |
 | `make targets` | the four targets at their full figures on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
-| `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
+| `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at 8 trees and 256 comparators (not in CI) |
 
 `SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
@@ -131,6 +131,88 @@ Per stage edge, the slack of the paths that end there:
 | E9 | +719.8 | `kw_align`, from the `score_t` crossing to the port register (`kw_tree`'s side +983.5) |
 | E10 | +719.8 | `kw_align` port register |
 
+### Layout
+
+`make pnr` lays out each unit on its own with the stock ORFS flow on ASAP7, from one configuration
+(`syn/config.mk`) and one set of constraints (`syn/kw.sdc`, 2.78 ns). It uses `KW_CFG_PNR`, which
+has 8 trees and 256 comparators and the shipped size of everything else. Each unit is elaborated
+inside `kw_top` as for synthesis, then placed, given a clock tree and routed, and
+`syn/pnr/report.tcl` checks the result with OpenRCX parasitics at the slow (WC) and fast (BC)
+corners. The target fails on an unrouted net, a router violation, or negative setup or hold slack
+at either corner. `make pnr UNIT=<unit> NUM_CORES=<n>` lays out one unit with n threads, and its
+reports are in `<BUILD_DIR>/pnr/<unit>/`.
+
+A unit with many ports for its logic gets a lower utilization, so that every pin fits on its die
+edge. Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may
+add as many buffers as the unit has instances, because every port that reaches a flop through no
+logic needs hold buffers of its own (`syn/pnr/repair.tcl`). The 20 RAM tiles of
+`kw_state` are placed by `syn/pnr/macros.tcl` as a fixed grid in the middle of the core, with a
+10 um routing channel on the pin side of each column. Port delays are taken from the clock arrival
+at one of the unit's own flops, so that after clock tree synthesis the registers beyond the ports
+see the unit's insertion delay at each corner, as they would on a balanced clock tree.
+
+The figures come from one `make pnr UNIT=<unit> NUM_CORES=3` run of each unit on a machine shared
+with other jobs (load average 20 to 45 on 8 cores), so the run times are several times those of an
+idle machine. Slack is the worst slack with the total negative slack in brackets, in ps. Cells
+include the buffers that the flow inserts, and area is that of cells and RAM tiles.
+
+| Command | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Time | Memory | Result |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `make pnr UNIT=kw_msgsplit` | 3,982 | 421 | +6.0 (0) | +47.5 (0) | +4.0 (0) | -23.4 (-2,821) | 0 | 41 min | 3.1 GB | miss, hold at BC |
+| `make pnr UNIT=kw_ctx` | 7,533 | 872 | +1,271.0 (0) | +1,769.9 (0) | +64.6 (0) | +11.3 (0) | 0 | 73 min | 2.9 GB | pass |
+| `make pnr UNIT=kw_ingress` | | | | | | | | | | not finished when this was written |
+| `make pnr UNIT=kw_csr` | | | | | | | | | | not finished when this was written |
+| `make pnr UNIT=kw_align` | | | | | | | | | | not run |
+| `make pnr UNIT=kw_state` | | | | | | | | | | stopped in clock tree synthesis (see below) |
+
+`kw_msgsplit` misses hold at the fast corner on about 120 bits of `split_o` that come from
+`beat_i` through logic alone (for example `beat_i[145]` to `split_o[58]`). The two crossing budgets
+of `syn/kw.sdc` leave 90 ps for that logic at the slow corner. The minimum port delays and the clock
+uncertainty ask for at least about 50 ps on the same paths at the fast corner, and logic that slow
+at the fast corner takes more than 90 ps at the slow one, so no buffering meets both. The fix
+belongs in the RTL or in the crossing budgets, and none has been made.
+
+`kw_state` placed with +246 ps of setup slack, but in clock tree synthesis the hold repair stopped
+improving at -35.7 ps on about 35 flops that a port drives through one buffer (for example
+`slot_i[62]`, whose only load has 2.1 ns of setup slack), while it kept adding buffers elsewhere.
+The run was stopped after 6,000 buffers, and the cause has not been found.
+
+`kw_msgsplit` and `kw_ctx` ran before the hold margin was lowered from 20 to 10 ps and the buffer
+cap raised (`syn/pnr/repair.tcl`), and their figures were checked again with the current
+`syn/pnr/report.tcl`.
+
+#### Units past 40,000 cells
+
+Six units are larger than 40,000 cells at the layout build, and they have not been laid out. At
+about 18 GB for 60,000 cells they would also pass the 20 GB memory limit of the target. The table
+gives the ORFS synthesis cell count of five trial builds of the configuration struct, made with
+`scripts/orfs.sh synth` on a copy of the sources. Every size that a trial build does not name is
+that of the layout build.
+
+| Trial build | Trees | Comparators | Instruments | Types | Descriptors | Features | Feature lanes |
+|---|---:|---:|---:|---:|---:|---:|---:|
+| A | 1 | 64 | 64 | 4 | 16 | 16 | 8 |
+| B | 2 | 64 | 64 | 4 | 16 | 16 | 8 |
+| C | 1 | 64 | 64 | 4 | 8 | 16 | 8 |
+| D | 1 | 32 | 64 | 4 | 8 | 8 | 4 |
+| E | 1 | 32 | 64 | 4 | 8 | 8 | 2 |
+
+| Unit | Cells at the layout build | Cells at trial builds |
+|---|---:|---|
+| `kw_extract` | 97,889 | A 50,983, C 37,167 |
+| `kw_instcam` | 118,714 | A 30,140 |
+| `kw_feature` | 138,265 (before its rewrite) | A 89,335, D 41,136, E 24,396 |
+| `kw_binner` | not synthesized | A 78,633, D 24,715 |
+| `kw_node` | 271,391 | A 24,022 |
+| `kw_tree` | not synthesized (503,284 at 32 trees) | A 17,009, B 32,696 |
+
+Going by these figures, build E brings each of the six under 40,000 cells (`kw_binner` was
+measured at build D, which has more feature lanes). It is not in `rtl/kw_pkg.sv` yet. The figures
+at the layout build for `kw_extract`, `kw_instcam`, `kw_feature` and `kw_node` are those of the
+synthesis table. The first three elaborate to the same netlist at both builds. At build E the
+carry-save sum of `kw_tree` and the context select of `kw_node` are far smaller than at the shipped
+size, so their layout would say little about E7 and E8, which rest on the synthesis figures.
+
 ## Known issues
 
 | Item | Reason |
@@ -140,7 +222,7 @@ Per stage edge, the slack of the paths that end there:
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, and `make mutants` ran 27 of its 30 rows. Each adds its own build of the testbench, which CI cannot afford beside the full-size build within its time limits. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
-| Layout not run | `make pnr` exists but has not been run on this RTL. |
+| Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and the others are listed under Layout with what their runs reached. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |

@@ -54,7 +54,7 @@ PNR_DIR := $(BUILD_DIR)/pnr
 # Virtual memory cap of every synthesis and layout process, in KB
 SYNTH_MEMORY_KB ?= 20971520
 
-.PHONY: help ci lint elab test targets sim coverage formal mutants synth synth-unit pnr clean
+.PHONY: help ci lint elab test targets sim coverage formal mutants synth synth-unit pnr gls clean
 
 help:
 	@echo "make ci                  lint, elab, test and formal, as CI runs them"
@@ -69,6 +69,7 @@ help:
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout of each unit (or one) at the layout build"
+	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): smoke in Verilator, reset from X in Icarus"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal
@@ -183,6 +184,14 @@ pnr:
 	@for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
 		(ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit) || exit 1; \
 	done
+
+# Gate-level check of the whole block at a reduced build. GLS_TESTS lists the top-level tests to
+# run on the netlist as name:seed.
+GLS_BUILD ?= KW_CFG_SMALL
+GLS_TESTS ?= smoke:1
+
+gls:
+	@ulimit -v $(SYNTH_MEMORY_KB); GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls $(NPROC)
 
 clean:
 	rm -rf $(BUILD_DIR)

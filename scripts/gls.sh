@@ -1,0 +1,161 @@
+#!/usr/bin/env bash
+# Gate-level check of kw_top
+set -euo pipefail
+
+build=$1
+work=$(mkdir -p "$2" && cd "$2" && pwd)
+jobs=${3:-2}
+tests=${GLS_TESTS:-smoke:1}
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+cell_dir=$flow_home/platforms/asap7/verilog/stdcell
+lib_dir=$flow_home/platforms/asap7/lib/NLDM
+macro_model=rtl/kw_fakeregfile_128x64_model.sv
+tb_list=dv/tb/tb.f
+export TMPDIR=/tmp
+start=$(date +%s)
+
+say() {
+  echo "gls: [$(($(date +%s) - start)) s] $*"
+}
+
+fail() {
+  say "FAILED, $*"
+  exit 1
+}
+
+# Check the tools and files
+for tool in yosys verilator iverilog vvp sta python3 timeout; do
+  command -v "$tool" >/dev/null || fail "$tool is not on PATH"
+done
+shopt -s nullglob
+cell_models=("$cell_dir"/*RVT*.v)
+libs=()
+for group in AO INVBUF OA SEQ SIMPLE; do
+  libs+=("$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)
+done
+shopt -u nullglob
+((${#cell_models[@]} == 5)) || fail "expected the 5 RVT cell models in $cell_dir, found ${#cell_models[@]}"
+((${#libs[@]} == 5)) || fail "expected the 5 RVT slow-corner Liberty files in $lib_dir, found ${#libs[@]}"
+for file in "$cell_dir/empty.v" "$lib_dir/fakeregfile_128x64.lib" "$macro_model" "$tb_list" \
+  dv/gen/kw_gen.py dv/gls/kw_top.sv dv/gls/tb_gls_reset.sv; do
+  [[ -f $file ]] || fail "$file is missing"
+done
+
+# Synthesize the whole block
+say "synthesizing kw_top at $build"
+scripts/orfs.sh synth kw_top "$build" "$work/syn" || fail "synthesis of kw_top at $build"
+netlist=$work/syn/results/asap7/kw_top/base/1_2_yosys.v
+stat=$work/syn/reports/asap7/kw_top/base/synth_stat.txt
+[[ -f $netlist ]] || fail "no netlist at $netlist"
+cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
+[[ -n $cells ]] || fail "no cell count in $stat"
+tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
+say "netlist of $cells cells, $tiles RAM tiles"
+
+failed=()
+
+# Start the netlist from unknown state in Icarus, with the cell models, and check the reset
+say "building the reset check from unknown state with Icarus, log in $work/reset.build.log"
+timeout 1800 iverilog -g2012 -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" \
+  dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" \
+  >"$work/reset.build.log" 2>&1 || {
+  head -20 "$work/reset.build.log"
+  fail "Icarus build, see $work/reset.build.log"
+}
+if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' "$work/reset.build.log"; then
+  fail "the Icarus testbench does not match the netlist's ports"
+fi
+
+# Run it with the data inputs at zero, then unknown
+for mode in zero unknown; do
+  log=$work/reset_$mode.log
+  plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
+  # shellcheck disable=SC2086
+  timeout 3600 vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
+  grep -E '^gls: ' "$log" | head -24 || true
+  if grep -q '^GLS RESET PASSED' "$log"; then
+    say "reset check with data inputs $mode passed: $(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')"
+  else
+    grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
+    say "reset check with data inputs $mode FAILED, log in $log"
+    failed+=("reset:$mode")
+  fi
+done
+
+# Map the cells to their Liberty functions for Verilator, which cannot read the cell models
+say "flattening the netlist into Liberty functions, log in $work/flatten.log"
+{
+  for lib in "${libs[@]}"; do
+    echo "read_liberty -ignore_miss_func $lib"
+  done
+  echo "read_liberty -lib $lib_dir/fakeregfile_128x64.lib"
+  echo "read_verilog $netlist"
+  echo "hierarchy -check -top kw_top"
+  echo "flatten"
+  echo "opt_clean -purge"
+  echo "check -assert"
+  echo "rename kw_top kw_top_gate"
+  echo "write_verilog -noattr $work/kw_top_gate.v"
+} >"$work/flatten.ys.new"
+
+# Keep the flat netlist when the script and the netlist have not changed
+if cmp -s "$work/flatten.ys.new" "$work/flatten.ys" && [[ $work/kw_top_gate.v -nt $netlist ]]; then
+  rm "$work/flatten.ys.new"
+  say "flat netlist up to date"
+else
+  mv "$work/flatten.ys.new" "$work/flatten.ys"
+  rm -f "$work/kw_top_gate.v"
+  timeout 1800 yosys -q -l "$work/flatten.log" -s "$work/flatten.ys" >/dev/null ||
+    fail "flattening, see $work/flatten.log"
+fi
+
+# Build the testbench around the netlist. The property module is left out, because it binds to
+# nets inside the RTL that the netlist does not keep.
+grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
+say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
+mkdir -p "$work/sim"
+timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+  --x-assign unique --x-initial unique --output-split 20000 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+  +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
+  -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \
+  -f "$work/tb_gate.f" >"$work/sim/build.log" 2>&1 || {
+  grep -E '^%Error|error:' "$work/sim/build.log" | head -20 || true
+  fail "Verilator build, see $work/sim/build.log"
+}
+say "built"
+
+# Run the top-level tests
+for entry in $tests; do
+  name=${entry%%:*}
+  seed=${entry#*:}
+  out=$work/tests/${name}_$seed
+  mkdir -p "$out"
+  plusargs=$(awk -v name="$name" -v seed="$seed" \
+    '$1 == name && $2 == seed {for (i = 4; i <= NF && $i !~ /^#/; i++) printf "%s ", $i}' dv/tests/tests.txt)
+  say "running $name seed $seed $plusargs, log in $out/sim.log"
+  # shellcheck disable=SC2086
+  python3 dv/gen/kw_gen.py --test "$name" --seed "$seed" --out "$out" $plusargs >"$out/gen.log" 2>&1 || {
+    tail -3 "$out/gen.log"
+    failed+=("$name:$seed")
+    continue
+  }
+  test_start=$(date +%s)
+  # shellcheck disable=SC2086
+  timeout 14400 "$work/sim/Vtb_top" "+TEST=$name" "+SEED=$seed" "+FEED=$out/feed.txt" \
+    "+FRAMES=$out/frames.txt" +verilator+rand+reset+2 "+verilator+seed+$seed" $plusargs \
+    >"$out/sim.log" 2>&1 || true
+  grep -E '^\[tb\] .*(latency L|records checked)' "$out/sim.log" | sed 's/^/gls:   /' || true
+  if grep -qE "^\s*TEST PASSED $name\s*$" "$out/sim.log"; then
+    say "$name seed $seed passed in $(($(date +%s) - test_start)) s"
+  else
+    grep -E 'TEST FAILED|%Error|%Fatal|Assertion' "$out/sim.log" | head -5 || true
+    say "$name seed $seed FAILED"
+    failed+=("$name:$seed")
+  fi
+done
+
+if ((${#failed[@]})); then
+  fail "${failed[*]} on the netlist of $cells cells at $build"
+fi
+say "passed on the netlist of $cells cells at $build"

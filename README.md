@@ -55,6 +55,7 @@ checks as CI.
 | `make targets` | the four targets at their full figures on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
 | `make pnr` | OpenROAD layout per unit at 8 trees and 256 comparators (not in CI) |
+| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` test on its netlist in Verilator, and a reset from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI) |
 
 `SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times

@@ -63,7 +63,7 @@ PNR_DIR := $(BUILD_DIR)/pnr
 SYNTH_MEMORY_KB ?= 20971520
 
 .PHONY: help ci lint elab test targets sim coverage coverage-ci coverage-select formal mutants synth synth-unit pnr \
-	clean
+	gls clean
 
 help:
 	@echo "make ci                  lint, elab, test, formal, coverage-ci and mutants, as CI runs them"
@@ -81,6 +81,7 @@ help:
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
+	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): smoke in Verilator, reset from X in Icarus"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal coverage-ci mutants
@@ -210,6 +211,14 @@ pnr:
 			failed="$$failed $$unit"; \
 	done; \
 	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi
+
+# Gate-level check of the whole block at a reduced build. GLS_TESTS lists the top-level tests to
+# run on the netlist as name:seed.
+GLS_BUILD ?= KW_CFG_SMALL
+GLS_TESTS ?= smoke:1
+
+gls:
+	@ulimit -v $(SYNTH_MEMORY_KB); GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls $(NPROC)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -30,8 +30,11 @@ UNIT_FILES = {
     "kw_instcam.sv": "cam_rewrite",
     "kw_state.sv": "same_instrument",
     "kw_feature.sv": "saturation",
+    "kw_feature_lane.sv": "saturation",
     "kw_binner.sv": "random",
+    "kw_binner_group.sv": "random",
     "kw_node.sv": "missing_features",
+    "kw_node_tree.sv": "missing_features",
     "kw_tree.sv": "random",
     "kw_align.sv": "retract",
     "kw_log_fifo.sv": "log",
@@ -151,7 +154,7 @@ def write_table(rows):
     # Keep the notes of proved and waived survivors
     if TABLE.exists():
         header += [line for line in TABLE.read_text().splitlines()
-                   if re.match(r"#\s*(equivalent|waived)\s+\d+:", line)]
+                   if re.match(r"#\s*(equivalent|waived|removed)\s+\d+:", line)]
     header.append("\t".join(["id", "file", "line", "kind", "operator", "test", "old", "new"]))
     body = ["\t".join(row[key] for key in ["id", "file", "line", "kind", "operator", "test", "old", "new"])
             for row in rows]

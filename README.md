@@ -94,28 +94,32 @@ top-level tests of the list passed at `KW_CFG_SMALL`. CI runs the same list at t
 
 `make synth` synthesizes every unit of the shipped build on its own with the ORFS flow on ASAP7
 (slang front end, `-noabc`, fakeregfile tiles behind `kw_ram_1r1w`) and times each netlist with
-OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. A flat `kw_top` is not synthesized,
-because ABC alone takes more than an hour on `kw_node`, `kw_tree` and `kw_binner`. Each unit is
-elaborated inside `kw_top`, so its struct ports have their full-size widths. A registered unit port
-is given a fifth of the period on each side, and the five unit outputs that are not registered
-share one period with the unit that they drive, as `syn/kw.sdc` states. The timing is before
-placement (ideal clock, no wire load), and only data pins and outputs are checked, because the
-reset net is not buffered yet. `make synth-unit UNIT=<unit>` runs one unit, and
+OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. Each unit is elaborated inside
+`kw_top`, so its struct ports have their full-size widths. The per-tree node banks
+(`kw_node_tree`), the pool rows of 32 comparators (`kw_binner_group`) and the feature lanes
+(`kw_feature_lane`) are kept as modules, identical copies are merged, and ORFS maps each once with
+`SYNTH_HIERARCHICAL=1`, because ABC did not finish within an hour on the flat netlists.
+`make synth-unit UNIT=kw_front` synthesizes `kw_ingress`, `kw_msgsplit` and `kw_extract` together,
+so that the front-end paths are timed whole. A registered unit port is given a fifth of the period
+on each side, and the four unit outputs that are not registered share one period with the unit
+that they drive, as `syn/kw.sdc` states. The timing is before placement (ideal clock, no wire
+load), and only data pins and outputs are checked, because the reset net is not buffered yet.
 `scripts/synth_table.py` prints a unit's figures and its slack per stage edge.
 
-The figures below come from `make synth-unit` runs of each unit. A unit whose RTL changed after its
-run says so, and a unit that has no full-size run has no figure.
+The figures below come from `make synth-unit` runs of each unit on a machine shared with other
+jobs. Where the RTL changed after the run, the table says how.
 
 | Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) | RTL |
 |---|---:|---:|---:|---:|---|
-| `kw_ingress` | 7,689 | 2,078 | 1,346 | +104.8 | current |
-| `kw_msgsplit` | 2,477 | 258 | 308 | +26.3 | current |
-| `kw_extract` | 97,889 | 10,166 | 11,666 | -403.0 | current, with every bit of `split_t` given half the period (see Known issues) |
+| `kw_ingress` | 7,742 | 2,097 | 1,356 | +532.0 | current |
+| `kw_msgsplit` | 2,550 | 258 | 314 | +723.1 | current |
+| `kw_extract` | 94,236 | 9,897 | 11,247 | +682.7 | current |
+| `kw_front` (the three above together) | 104,877 | 12,251 | 12,892 | +1,053.5 | current |
 | `kw_instcam` | 118,714 | 16,808 | 15,985 | +508.4 | current |
 | `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
-| `kw_feature` | 138,265 | 5,146 | 14,586 | +674.8 | before its rewrite into generate scopes |
-| `kw_binner` | | | | | not synthesized at full size |
-| `kw_node` | | | | | not synthesized at full size; at 8 trees 271,391 cells and +91.3 ps |
+| `kw_feature` | 135,840 | 5,146 | 14,235 | +938.1 | current |
+| `kw_binner` | 1,404,911 | 60,998 | 148,399 | +716.4 | the same logic with each row's comparators as generate scopes; the loops that replaced them for the simulator were not synthesized here |
+| `kw_node` | 1,084,714 | 48,428 | 122,745 | +128.0 | the same logic with each tree's node walk as generate scopes; the loop that replaced it was not synthesized here |
 | `kw_tree` | 503,284 | 66,506 | 61,614 | +858.0 | current |
 | `kw_align` | 22,803 | 3,856 | 3,052 | +719.8 | current |
 | `kw_ctx` | 4,863 | 511 | 676 | +1,624.0 | current |
@@ -125,12 +129,13 @@ Per stage edge, the slack of the paths that end there:
 
 | Edge | Worst setup slack (ps) | Unit and path |
 |---|---:|---|
-| E1 | -187.2 | `kw_extract`, from `split_t` to its type entry registers (`kw_msgsplit` +26.3 from the `beat_t` crossing to `split_t`) |
-| E2 | -232.2 | `kw_extract`, from `split_t` to the key and lane selects |
+| E1 | +1,089.9 | `kw_front`, type entry registers of `kw_extract` (`kw_extract` alone +775.8) |
+| E2 | +1,310.2 | `kw_front`, gather registers of `kw_extract` (`kw_extract` alone: field overflow count +682.7, lane selects +979.1) |
 | E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
-| E4, E5 | +674.8 | `kw_feature` before its rewrite (E4 to E5 alone +684.5) |
-| E6 | not measured | `kw_binner` |
-| E7 | +91.3 at 8 trees | `kw_node` to `kw_tree` through the bank next state (at 32 trees not measured; `kw_tree` alone +858.0) |
+| E4 | +1,266 | `kw_feature`, field minus offset |
+| E5 | +1,177 | `kw_feature`, feature values (`kw_binner` lane selects +1,624) |
+| E6 | +716.4 | `kw_binner`, bins per feature |
+| E7 | +128.0 | `kw_node` side of the node to tree crossing (`dirs_t`, half the period); the node banks +1,497 and `kw_tree` alone +858.0 |
 | E8 | +1,768.5 | `kw_tree`, carry-save sum with the action thresholds |
 | E9 | +719.8 | `kw_align`, from the `score_t` crossing to the port register (`kw_tree`'s side +983.5) |
 | E10 | +719.8 | `kw_align` port register |
@@ -222,15 +227,16 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 | Item | Reason |
 |---|---|
 | Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
-| Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine, and from its CPU time it should add about 3 minutes to CI on 8 quiet cores and 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
 | Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and the others are listed under Layout with what their runs reached. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
+| Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |
+| Synthesis of the loop form | `kw_binner_group` and `kw_node_tree` were rewritten from generate scopes into loops for the simulator after their synthesis runs. The loops unroll into the same per-comparator and per-node logic, but the figures in the synthesis table come from the generate form. |
+| Front-end timing is before placement | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and only the joint `kw_front` run times that wire. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |
 | `kw_ctx` in-flight counter | Its 8-bit count of a context's messages in flight does not saturate. The proof `context` assumes fewer than 255 messages in flight, which the pipeline depth and the 8 messages per datagram keep far away. |
 | Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Coverage is measured at `KW_CFG_SMALL`, so the tree and comparator instances beyond its 2 trees and 64 comparators are not measured. |
 | Action thresholds at the score limits | No test sets a buy threshold at the lowest score or a sell threshold at the highest together with a saturated score. The folded threshold compare in `kw_tree` is checked there by its assertion only. |
-| Front end E0 to E2 timing | With the `split_t` crossing given half the period on every bit, `kw_extract` misses 2.78 ns by 403 ps (worst path from `split_i` to its field overflow count, E1 entry registers -187.2 ps, E2 key and lane selects -232.2 ps). Most `split_t` bits leave registers in `kw_msgsplit`, so the uniform budget is pessimistic for them, but the bits decoded from `beat_t` pass through three units in one cycle, and the true slack of that chain needs the three front-end units synthesized together. No fix has been attempted yet. |

@@ -522,12 +522,13 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
 ``make coverage-ci`` reached the same figures from the 10 tests of the CI list, which was chosen
 from the run at -O0 in the table below.
 
-The times below were measured with ``NPROC=2`` on 8 cores that other jobs kept at a load average
-of 20 to 50, so they are well above what a quiet machine needs. CPU time is the user and system
-time of the make command and all its children, z3 included. The two ``make coverage-ci`` runs
-used the same 10 tests.
+The times below were measured on 8 cores shared with other jobs. The runs with ``NPROC=2`` saw a
+load average of 20 to 50. The run with ``NPROC=8`` started at a load average of 8 from other jobs,
+which rose to 50 while its tests ran. So every figure is well above what a quiet machine needs.
+CPU time is the user and system time of the make command and all its children, z3 included. The
+two ``make coverage-ci`` runs used the same 10 tests.
 
-.. list-table:: Coverage runs at ``KW_CFG_SMALL`` with ``NPROC=2`` on a shared machine
+.. list-table:: Coverage runs at ``KW_CFG_SMALL`` on a shared 8-core machine
    :header-rows: 1
 
    * - Run
@@ -535,36 +536,40 @@ used the same 10 tests.
      - Tests
      - Wall
      - CPU
-   * - ``make coverage-select``, evaluation code at -O1
+   * - ``make coverage-select NPROC=2``, evaluation code at -O1
      - 1,270 s
      - 462 s
      - 1,736 s
      - not measured
-   * - ``make coverage-ci``, -O1
+   * - ``make coverage-ci NPROC=2``, -O1
      - 1,067 s
      - 70 s
      - 1,138 s
      - 1,190 s
-   * - ``make coverage-ci``, -O0
+   * - ``make coverage-ci NPROC=2``, -O0
      - 311 s
      - 161 s
      - 473 s
      - 507 s
-   * - ``make coverage``, -O0, build reused
+   * - ``make coverage NPROC=2``, -O0, build reused
      - none
      - 1,097 s
      - 1,099 s
      - 1,159 s
+   * - ``make coverage NPROC=8``, -O0
+     - 205 s
+     - 522 s
+     - 729 s
+     - 1,397 s
 
 At -O0 the build takes about a third of its time at -O1 and the tests about twice theirs, so the
 coverage build compiles its evaluation code at -O0 (``COV_OPT``). At -O0 the build needs about
 300 s of CPU time, most of it in C++ files compiled side by side, and the 10 tests of the CI list
-about 200 s. From these CPU times, ``make coverage-ci`` should take about 3 minutes on 8 quiet
-cores and about 5 minutes on 2. The whole list needs about 1,150 s of CPU time, and its longest
-test, ``rate``, ran for 267 s on its own, so ``make coverage`` should take about 6 minutes on 8
-cores and about 13 on 2. These are estimates, because no run was made on a quiet machine. A run
-whose folder holds no earlier times starts its tests in the order of the list, so the CI list is
-written longest first.
+about 200 s. From these figures, ``make coverage-ci`` should take 3 to 4 minutes on 8 quiet cores
+and about 5 minutes on 2, and ``make coverage``, whose tests need about 1,100 s of CPU time, about
+6 minutes on 8 cores and about 13 on 2. These are estimates, because no run was made on a quiet
+machine. A run whose folder holds no earlier times starts its tests in the order of the list, so
+the CI list is written longest first.
 
 Proofs
 ------

@@ -141,7 +141,7 @@ Per stage edge, the slack of the paths that end there:
 | Timing not fully measured at the shipped size | `kw_node` and `kw_binner` have no full-size synthesis, because ABC did not finish within the runs that the shared machine allowed (`kw_node` took 35 minutes at 8 trees; both full-size runs were stopped after more than an hour in ABC). `kw_node` meets 2.78 ns at 8 trees with +91.3 ps, so at 32 trees its context select and bin multiplexers may miss. `kw_feature` was rewritten after its synthesis. `kw_msgsplit` meets with only +26.3 ps. So `make synth` has not finished on this RTL, and E6 and the node to tree crossing at 32 trees have no figure. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Mutants are not in CI | `make mutants` ran 27 of its 30 rows. It builds the testbench once for every mutant, which CI cannot afford beside the full-size build within its time limits. |
-| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine, and from its CPU time it should add about 3 minutes to CI on 8 quiet cores and 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
+| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
 | Layout not run | `make pnr` exists but has not been run on this RTL. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |

@@ -228,7 +228,7 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 |---|---|
 | Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
-| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine, and from its CPU time it should add about 3 minutes to CI on 8 quiet cores and 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
+| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
 | Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and the others are listed under Layout with what their runs reached. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |

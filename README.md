@@ -73,22 +73,20 @@ filter entry and a log FIFO of 2) by `make formal`.
 ## Results
 
 Each figure below names the make target that measured it on this repository. The test figures
-come from a run of the whole test list at `KW_CFG_SMALL` (`make test SIM_BUILD=KW_CFG_SMALL`),
-because no run at the shipped size had finished on this RTL when they were recorded. A first run
-found testbench faults in `reset`, `reset_first_cycle` and `arm_pool`, and after their fixes all 44
-top-level tests of the list passed at `KW_CFG_SMALL`. CI runs the same list at the shipped size.
+come from the `make test` step of one `.ci/run` on a clean clone, which built the testbench at the
+shipped size and passed every unit testbench and all 45 top-level tests of the list (49 in all).
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
 | Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | L = 10, spread 0 on every record of every test (768 records over 16 alignments and type offsets 0 and 2 in `latency_sweep`, 16,940 in `latency_soak`, the rest of its 20,003 messages counted drops) |
-| Latency over 200,000 random messages | `make targets` (`latency_soak`) | not run on this RTL (see Known issues) |
+| Latency over 200,000 random messages | `make targets` (`latency_soak`) | L = 10, spread 0 over 200,004 messages (169,174 records, the rest counted drops), run once on the CI build of this RTL |
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | not run (see Known issues); `make test` runs 60 swaps with 46,566 records, none lost and each with its context |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | @SWAPS@ `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL`, and `make coverage-ci` in CI | lines 100% (665 of 665), branches 100% (509 of 509), 58 points excluded with a reason each, all 115 covergroup bins hit; `make coverage-ci` reaches the same from 10 of the 45 tests |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` in CI at `KW_CFG_SMALL` (10 tests of `dv/coverage/ci_tests.txt`); `make coverage` runs every test | in the CI run above, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit. The whole list (`make coverage`) reached 665 of 665 lines and 509 of 509 branches before the front-end, binner and node changes were merged and was not rerun since. |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL` | 28 killed and 2 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 524 s on 8 jobs of a shared 8-core machine (983 s on 2 jobs). Every row gives the same verdict on its own copy (`make mutants MUTANT=<id>`). |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` | missed: a run on an 8-core machine shared with other jobs spent 13 minutes in lint and 1 in elab, and its full-size testbench build had passed 35 minutes when this was written (see Known issues) |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | @MUTROW@ |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). @CI2@ |
 
 ### Synthesis
 
@@ -227,9 +225,9 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 | Item | Reason |
 |---|---|
 | Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
-| `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
+| `make elab` checks the layout build | CI elaborates `KW_CFG_PNR`, which took 31 s and 0.36 GB in the CI run recorded above. `make elab ELAB_BUILD=KW_CFG` passed in 85 s at 1.0 GB before the comparator and node loops were merged; a run on this RTL was starved of processor time by other jobs and stopped at its 600 s limit while still reading the sources, so the shipped size has not been checked on this RTL. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
-| CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
+| CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |
 | Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and the others are listed under Layout with what their runs reached. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |
 | Synthesis of the loop form | `kw_binner_group` and `kw_node_tree` were rewritten from generate scopes into loops for the simulator after their synthesis runs. The loops unroll into the same per-comparator and per-node logic, but the figures in the synthesis table come from the generate form. |

@@ -989,6 +989,14 @@ row 26 on its own copy. For every row it gives the same verdict as the row's own
 failure message. 28 rows are killed, and rows 4 and 21 survive and are proved equivalent by eqy
 (see the notes in the table). No row is waived.
 
+Rows 3, 11 and 30 later left the table, because their lines in ``kw_binner.sv`` are gone: the
+comparator pool moved into ``kw_binner_group.sv`` and was rewritten as loops. Rows 31 to 33 were
+drawn in their place with ``scripts/mutants.py draw --count 3 --seed 2``. They have run only in the
+guarded build. Row 31 (``kw_state.sv``, ``eq-to-ne`` on the CAM commit compare) survived
+``same_instrument`` there and is killed by ``cam_rewrite`` (the stale-flag assertion), so its row
+now names ``cam_rewrite``. Rows 32 and 33 are killed by ``random``. The table below is the state
+before these changes, and the line numbers of the front-end rows have moved since.
+
 .. list-table:: Results of ``make mutants``, on own copies and in the guarded build
    :header-rows: 1
 

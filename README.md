@@ -81,12 +81,12 @@ shipped size and passed every unit testbench and all 45 top-level tests of the l
 | Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | L = 10, spread 0 on every record of every test (768 records over 16 alignments and type offsets 0 and 2 in `latency_sweep`, 16,940 in `latency_soak`, the rest of its 20,003 messages counted drops) |
 | Latency over 200,000 random messages | `make targets` (`latency_soak`) | L = 10, spread 0 over 200,004 messages (169,174 records, the rest counted drops), run once on the CI build of this RTL |
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | @SWAPS@ `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps (a fresh model every 50th) with 993,408 messages, each with its record, none lost and each with its context, L = 10, spread 0, run once on the CI build of this RTL in 2,919 s; `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` in CI at `KW_CFG_SMALL` (10 tests of `dv/coverage/ci_tests.txt`); `make coverage` runs every test | in the CI run above, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit. The whole list (`make coverage`) reached 665 of 665 lines and 509 of 509 branches before the front-end, binner and node changes were merged and was not rerun since. |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | @MUTROW@ |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). @CI2@ |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 30 rows in the guarded build of the 6-core CI run above: 27 killed, rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, and row 31 survived its test `same_instrument`. A guarded run with `cam_rewrite` killed row 31, and its row now names that test. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. The guarded verdicts of the 27 rows that also ran on their own copies match those runs |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). On 2 cores (`taskset -c 0,1`, at the same time as the 6-core run) it took 4,774 s (79.6 minutes, within the 100-minute limit), with the full-size testbench build at 1,880 s, and failed only at the same mutant. Row 31 now names `cam_rewrite`, so neither run is of the exact commit that lands. |
 
 ### Synthesis
 
@@ -224,7 +224,6 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 
 | Item | Reason |
 |---|---|
-| Targets at full length not run on this RTL | `make targets` runs `latency_soak` at 200,000 messages, `rate` at 100,000 beats, `swap_under_load` at 1,000 swaps (a fresh model every 50th), `retract` and `random`, and prints what each measured. It was not run after this round of RTL changes, because the full-size build and the 1,000-swap run do not fit beside the other runs here. CI runs the same tests shorter (`latency_soak` at 20,000 messages, `swap_under_load` at 60 swaps). An earlier RTL measured L = 10 with zero spread over 200,000 messages. |
 | `make elab` checks the layout build | CI elaborates `KW_CFG_PNR`, which took 31 s and 0.36 GB in the CI run recorded above. `make elab ELAB_BUILD=KW_CFG` passed in 85 s at 1.0 GB before the comparator and node loops were merged; a run on this RTL was starved of processor time by other jobs and stopped at its 600 s limit while still reading the sources, so the shipped size has not been checked on this RTL. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
 | CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |

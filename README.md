@@ -158,7 +158,7 @@ logic needs hold buffers of its own (`syn/pnr/repair.tcl`). The 20 RAM tiles of
 at one of the unit's own flops, so that after clock tree synthesis the registers beyond the ports
 see the unit's insertion delay at each corner, as they would on a balanced clock tree.
 
-The figures come from one `make pnr UNIT=<unit> NUM_CORES=3` run of each unit on a machine shared
+These runs were made on the RTL before the front end was re-pipelined (so the `kw_msgsplit` row is of the earlier front end) and before the comparator and node loops. The figures come from one `make pnr UNIT=<unit> NUM_CORES=3` run of each unit on a machine shared
 with other jobs (load average 20 to 45 on 8 cores), so the run times are several times those of an
 idle machine. Slack is the worst slack with the total negative slack in brackets, in ps. Cells
 include the buffers that the flow inserts, and area is that of cells and RAM tiles.

@@ -160,8 +160,8 @@ include the buffers that the flow inserts, and area is that of cells and RAM til
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `make pnr UNIT=kw_msgsplit` | 3,982 | 421 | +6.0 (0) | +47.5 (0) | +4.0 (0) | -23.4 (-2,821) | 0 | 41 min | 3.1 GB | miss, hold at BC |
 | `make pnr UNIT=kw_ctx` | 7,533 | 872 | +1,271.0 (0) | +1,769.9 (0) | +64.6 (0) | +11.3 (0) | 0 | 73 min | 2.9 GB | pass |
-| `make pnr UNIT=kw_ingress` | | 2,125 | | | | | 3,841 | | 4.7 GB so far | not finished: stopped from outside in its first detailed routing pass, after global routing had setup +26.7 and hold +9.7 over both corners (estimated parasitics) |
-| `make pnr UNIT=kw_csr` | | 2,714 | | | | | 4,262 | | 5.8 GB so far | not finished: stopped from outside in its first detailed routing pass, after global routing had setup +1,256.6 and hold +10.1 over both corners (estimated parasitics) |
+| `make pnr UNIT=kw_ingress` | 17,347 | 2,103 | +56.1 (0) | +674.7 (0) | +59.5 (0) | +1.1 (0) | 0 | 146 min | 6.0 GB | pass |
+| `make pnr UNIT=kw_csr` | 22,100 | 2,690 | +1,296.4 (0) | +1,770.9 (0) | +53.3 (0) | +6.2 (0) | 0 | 124 min | 6.7 GB | pass |
 | `make pnr UNIT=kw_align` | | | | | | | | | | not run |
 | `make pnr UNIT=kw_state` | | | | | | | | | | stopped in clock tree synthesis (see below) |
 
@@ -179,10 +179,9 @@ The same stall came back when the run was resumed from its placement with the ra
 Both runs were stopped by hand, the first after about 6,000 buffers, and the cause has not been
 found.
 
-The `kw_ingress` and `kw_csr` runs were suspended by a signal from outside the flow while their
-detailed routers were in the first pass, with the router violation count shown, and were not
-resumed, so they have no sign-off figures. Their hold repair after clock tree synthesis inserted
-7,199 and 3,411 buffers, and after global routing their area was 58% and 24% above synthesis.
+The `kw_ingress` and `kw_csr` runs were suspended from outside the flow for about 30 minutes in
+detailed routing, which is part of their run times. Their hold repair after clock tree synthesis
+inserted 7,199 and 3,411 buffers, so their area is 56% and 24% above synthesis.
 `kw_align` was not started, because only two layouts were run at a time on this machine.
 
 `kw_msgsplit` and `kw_ctx` ran before the hold margin was lowered from 20 to 10 ps and the buffer
@@ -230,7 +229,7 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 | `make elab` checks the layout build | At the layout build it takes 56 s and 0.5 GB. At the shipped size it peaked at 1.2 GB and was stopped by its 600 s limit while Yosys was still converting processes on a heavily loaded machine. `make elab ELAB_BUILD=KW_CFG` runs it at the shipped size. |
 | Coverage and mutants are not in CI | `make coverage` passes at `KW_CFG_SMALL`, and `make mutants` ran 27 of its 30 rows. Each adds its own build of the testbench, which CI cannot afford beside the full-size build within its time limits. |
 | CI time | `.ci/run` is over its 30-minute aim on 8 cores, and the 2-core run with `taskset -c 0,1` was not made. Most of the time is the full-size testbench build, in which one generated C++ file, a 67,000-line evaluation function of the shipped design, took gcc over half an hour of CPU time on its own. Verilator's `--output-split-cfuncs 4000` left that function whole at the shipped size, so it is not used. A 2-core machine will take well over an hour for the build alone. |
-| Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, `kw_ingress` and `kw_csr` were suspended in detailed routing, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
+| Layout incomplete | Of the six units that fit, `kw_ctx`, `kw_ingress` and `kw_csr` pass `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |

@@ -167,8 +167,8 @@ include the buffers that the flow inserts, and area is that of cells and RAM til
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `make pnr UNIT=kw_msgsplit` | 3,982 | 421 | +6.0 (0) | +47.5 (0) | +4.0 (0) | -23.4 (-2,821) | 0 | 41 min | 3.1 GB | miss, hold at BC |
 | `make pnr UNIT=kw_ctx` | 7,533 | 872 | +1,271.0 (0) | +1,769.9 (0) | +64.6 (0) | +11.3 (0) | 0 | 73 min | 2.9 GB | pass |
-| `make pnr UNIT=kw_ingress` | | 2,125 | | | | | 3,841 | | 4.7 GB so far | not finished: stopped from outside in its first detailed routing pass, after global routing had setup +26.7 and hold +9.7 over both corners (estimated parasitics) |
-| `make pnr UNIT=kw_csr` | | 2,714 | | | | | 4,262 | | 5.8 GB so far | not finished: stopped from outside in its first detailed routing pass, after global routing had setup +1,256.6 and hold +10.1 over both corners (estimated parasitics) |
+| `make pnr UNIT=kw_ingress` | 17,347 | 2,103 | +56.1 (0) | +674.7 (0) | +59.5 (0) | +1.1 (0) | 0 | 146 min | 6.0 GB | pass |
+| `make pnr UNIT=kw_csr` | 22,100 | 2,690 | +1,296.4 (0) | +1,770.9 (0) | +53.3 (0) | +6.2 (0) | 0 | 124 min | 6.7 GB | pass |
 | `make pnr UNIT=kw_align` | | | | | | | | | | not run |
 | `make pnr UNIT=kw_state` | | | | | | | | | | stopped in clock tree synthesis (see below) |
 
@@ -186,10 +186,9 @@ The same stall came back when the run was resumed from its placement with the ra
 Both runs were stopped by hand, the first after about 6,000 buffers, and the cause has not been
 found.
 
-The `kw_ingress` and `kw_csr` runs were suspended by a signal from outside the flow while their
-detailed routers were in the first pass, with the router violation count shown, and were not
-resumed, so they have no sign-off figures. Their hold repair after clock tree synthesis inserted
-7,199 and 3,411 buffers, and after global routing their area was 58% and 24% above synthesis.
+The `kw_ingress` and `kw_csr` runs were suspended from outside the flow for about 30 minutes in
+detailed routing, which is part of their run times. Their hold repair after clock tree synthesis
+inserted 7,199 and 3,411 buffers, so their area is 56% and 24% above synthesis.
 `kw_align` was not started, because only two layouts were run at a time on this machine.
 
 `kw_msgsplit` and `kw_ctx` ran before the hold margin was lowered from 20 to 10 ps and the buffer
@@ -235,7 +234,7 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 | `make elab` checks the layout build | CI elaborates `KW_CFG_PNR`, which took 31 s and 0.36 GB in the CI run recorded above. `make elab ELAB_BUILD=KW_CFG` passed in 85 s at 1.0 GB before the comparator and node loops were merged; a run on this RTL was starved of processor time by other jobs and stopped at its 600 s limit while still reading the sources, so the shipped size has not been checked on this RTL. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
 | CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |
-| Layout incomplete | Of the six units that fit, `kw_ctx` passes `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, `kw_ingress` and `kw_csr` were suspended in detailed routing, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
+| Layout incomplete | Of the six units that fit, `kw_ctx`, `kw_ingress` and `kw_csr` pass `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |
 | Synthesis of the loop form | `kw_binner_group` and `kw_node_tree` were rewritten from generate scopes into loops for the simulator after their synthesis runs. The loops unroll into the same per-comparator and per-node logic, but the figures in the synthesis table come from the generate form. |
 | Front-end timing is before placement | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and only the joint `kw_front` run times that wire. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |

@@ -203,11 +203,15 @@ synth-unit:
 # Layout of each unit (or one with UNIT=) at the layout build, with NUM_CORES router and placer
 # threads. Every unit is run, and the target fails if any of them does.
 NUM_CORES ?= $(NPROC)
+# Units past 40,000 cells at KW_CFG_PNR are laid out at the reduced layout build
+PNR_REDUCED_UNITS := kw_extract kw_instcam kw_feature kw_binner kw_node kw_tree
 
 pnr:
 	@failed=""; \
 	for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
-		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) scripts/orfs.sh pnr $$unit KW_CFG_PNR $(PNR_DIR)/$$unit) || \
+		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) scripts/orfs.sh pnr $$unit \
+			$$(if [[ " $(PNR_REDUCED_UNITS) " == *" $$unit "* ]]; then echo KW_CFG_PNR_REDUCED; else echo KW_CFG_PNR; fi) \
+			$(PNR_DIR)/$$unit) || \
 			failed="$$failed $$unit"; \
 	done; \
 	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi

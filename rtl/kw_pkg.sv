@@ -62,6 +62,26 @@ package kw_pkg;
       log_depth: 16
   };
 
+  // Reduced layout build for make pnr of the units that pass 40,000 cells at KW_CFG_PNR
+  // (kw_extract, kw_instcam, kw_feature, kw_binner, kw_node and kw_tree)
+  localparam kw_cfg_t KW_CFG_PNR_REDUCED = '{
+      trees: 1,
+      depth: 6,
+      features: 8,
+      comparators: 32,
+      thresholds: 31,
+      instruments: 64,
+      state_words: 8,
+      types: 4,
+      descriptors: 8,
+      field_lanes: 4,
+      feature_lanes: 2,
+      messages: 8,
+      filters: 16,
+      latency: 10,
+      log_depth: 16
+  };
+
   // Reduced build for coverage and mutant runs
   localparam kw_cfg_t KW_CFG_SMALL = '{
       trees: 2,

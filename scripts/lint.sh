@@ -32,9 +32,10 @@ echo "lint: $file_list lists $(grep -c '\.sv$' "$file_list") files, all present"
 declare -A defines=(
   [shipped]=""
   [layout]="+define+KW_BUILD=KW_CFG_PNR +define+KW_RAM_MACRO $macro_model"
+  [reduced]="+define+KW_BUILD=KW_CFG_PNR_REDUCED +define+KW_RAM_MACRO $macro_model"
   [proof]="+define+KW_BUILD=KW_CFG_FORMAL"
 )
-builds=(shipped layout proof)
+builds=(shipped layout reduced proof)
 pids=()
 for build in "${builds[@]}"; do
   # shellcheck disable=SC2086
@@ -47,7 +48,7 @@ for build in "${builds[@]}"; do
     >"$out/$build.slang.log" 2>&1 &
   pids+=("$!:$build slang")
 done
-echo "lint: running Verilator -Wall and slang on the shipped, layout and proof builds"
+echo "lint: running Verilator -Wall and slang on the shipped, layout, reduced layout and proof builds"
 
 # Collect the results
 failed=0

@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import GENERATOR, TEST_LIST, last_failure, read_test_list, run_logged  # noqa: E402
 
 TARGET = 90.0
+CI_LIST = Path("dv/coverage/ci_tests.txt")
 
 
 def say(text):
@@ -246,8 +247,8 @@ def counted(point, rules, rtl_glob, cache):
     return not is_excluded(point, kind, rules, cache)
 
 
-def select(tests, runs, sim_bin, rules, rtl_glob, out):
-    """Write the fewest tests, cheapest first, whose runs reach every point that the whole list reached."""
+def reached_points(tests, runs, sim_bin, rules, rtl_glob):
+    """Counted points that each test's run reached, and each run's time."""
     built = sim_bin.stat().st_mtime
     reached = {}
     seconds = {}
@@ -271,6 +272,33 @@ def select(tests, runs, sim_bin, rules, rtl_glob, out):
         seconds[label] = max(last_seconds(test, runs), 1.0)
     if not reached:
         raise ValueError("no test wrote coverage data")
+    return reached, seconds
+
+
+def check_ci_list(whole, ci_list, runs, sim_bin, rules, rtl_glob):
+    """Points that the whole list reached and the tests of the CI list did not, from the same runs."""
+    ci_tests = read_test_list(ci_list)
+    strays = check_subset(ci_tests, whole)
+    if strays:
+        raise ValueError(strays[0])
+    reached, _ = reached_points(whole, runs, sim_bin, rules, rtl_glob)
+    goal = set().union(*reached.values())
+    labels = {f"{test['name']}_{test['seed']}" for test in ci_tests}
+    have = set().union(*(reached[label] for label in labels if label in reached))
+    missed = []
+    for key in sorted(goal - have):
+        fields = dict(item.partition("\002")[::2] for item in key.split("\001")[1:])
+        if fields.get("t") == "covergroup":
+            missed.append(f"bin {fields.get('h', '?').replace('__vlAnonCG_', '')}")
+        else:
+            missed.append(f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('t', '?')} "
+                          f"{fields.get('o', '')}".rstrip())
+    return len(goal), missed
+
+
+def select(tests, runs, sim_bin, rules, rtl_glob, out):
+    """Write the fewest tests, cheapest first, whose runs reach every point that the whole list reached."""
+    reached, seconds = reached_points(tests, runs, sim_bin, rules, rtl_glob)
 
     # Take the test that adds the most points per second until nothing is left, then drop any test that
     # the others make redundant
@@ -324,6 +352,8 @@ def main():
     parser.add_argument("--report-only", action="store_true", help="report the merged data of the last run")
     parser.add_argument("--select-into", type=Path,
                         help="after a run of the whole list, write the tests that reach the same points")
+    parser.add_argument("--ci-list", type=Path, default=CI_LIST,
+                        help="after a run of the whole list, check that these tests reach the same points")
     args = parser.parse_args()
     start = time.monotonic()
     failures = []
@@ -446,6 +476,24 @@ def main():
     say(text.rstrip())
     say(f"coverage: uncovered points in {args.build_dir / 'uncovered.txt'}, annotated sources in "
         f"{args.build_dir / 'annotated'}")
+
+    # Check the CI list against this run of the whole list
+    if args.list == TEST_LIST and not args.select_into:
+        try:
+            goal, missed = check_ci_list(whole, args.ci_list, runs, args.sim_bin, read_exclusions(args.exclusions),
+                                         args.rtl)
+        except (OSError, ValueError) as error:
+            failures.append(f"the CI list could not be checked: {error}")
+        else:
+            say(f"coverage: the tests of {args.ci_list} reach {goal - len(missed)} of the {goal} points "
+                f"that the whole list reached")
+            # Name the first few missed points, which is enough to tell why
+            for where in missed[:20]:
+                failures.append(f"{args.ci_list} misses {where}")
+            if len(missed) > 20:
+                failures.append(f"{args.ci_list} misses {len(missed) - 20} more points")
+            if missed:
+                failures.append(f"{args.ci_list} is stale, run make coverage-select and commit it")
 
     # Choose the tests for CI from this run
     if args.select_into and not failures:

@@ -36,9 +36,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) \
 # C sources and waivers next to a testbench that its file list does not name
 c_sources = $(filter-out $(shell cat $(1) 2>/dev/null),$(wildcard $(dir $(1))*.c $(dir $(1))*.cc $(dir $(1))*.cpp $(dir $(1))*.vlt))
 
-# Elaboration runs at the layout build until the shipped size fits the CI limits below. A run that
-# passes either limit fails. Run the shipped size with ELAB_BUILD=KW_CFG.
-ELAB_BUILD ?= KW_CFG_PNR
+# Elaboration of the shipped build. A run that passes either limit fails, and ELAB_BUILD picks
+# another build.
+ELAB_BUILD ?= KW_CFG
 ELAB_TIMEOUT ?= 600
 ELAB_MEMORY_KB ?= 12582912
 
@@ -91,7 +91,7 @@ lint:
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@echo "elab: Yosys elaboration of kw_top at $(ELAB_BUILD)$(if $(filter KW_CFG_PNR,$(ELAB_BUILD)), (the layout build; the shipped size does not fit the CI limits yet)), limits $(ELAB_TIMEOUT) s and $(ELAB_MEMORY_KB) KB, log in $(BUILD_DIR)/elab/elab.log"
+	@echo "elab: Yosys elaboration of kw_top at $(ELAB_BUILD), limits $(ELAB_TIMEOUT) s and $(ELAB_MEMORY_KB) KB, log in $(BUILD_DIR)/elab/elab.log"
 	@ulimit -v $(ELAB_MEMORY_KB); \
 	TMPDIR=/tmp KW_BUILD=$(ELAB_BUILD) KW_FILE_LIST=$(FILE_LIST) KW_LOG=$(BUILD_DIR)/elab/elab.log \
 		/usr/bin/time -f "elab: %e s, peak %M KB" timeout $(ELAB_TIMEOUT) \

@@ -360,9 +360,12 @@ every test at the shipped size in ``make test``.
 ``make coverage-select`` runs ``make coverage`` and then writes the CI list from the data file of
 each test. It takes first the test that adds the most new points (line blocks, branches and bins)
 per second of its run, until the chosen tests reach every point that the whole list reached, and
-then drops any test that the others make redundant. Run it and commit the list after a change to
-the RTL or the tests. A list left stale still has to meet the targets in CI, but it can reach fewer
-points than the whole list without failing, so the results below come from ``make coverage``.
+then drops any test that the others make redundant. After a run of the whole list, ``make coverage``
+also checks from the same data that the tests of the CI list reach every point that the whole list
+reached, and fails naming the points missed, or a line of the list that is not in
+``dv/tests/tests.txt``. Run it after a change to the RTL or the tests. CI does not run the whole
+list, so in CI a stale list still has to meet the targets but can reach fewer points without
+failing, and the results below come from ``make coverage``.
 
 Exclusions
 ~~~~~~~~~~
@@ -376,7 +379,7 @@ so they survive edits of the RTL. The run fails when an exclusion no longer matc
 matches a point that a test reached, because only points that no test can reach are excluded:
 property declarations, which Verilator counts as blocks that never run, the constant functions of
 ``kw_tree`` and ``kw_ctx_crc`` that are called only at elaboration, a ``case`` default that no
-state encoding reaches, and an arm for builds with fewer message types.
+state encoding reaches, and an arm for a type count that is not a power of two, which no build has.
 
 Cover points
 ~~~~~~~~~~~~
@@ -443,11 +446,12 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
 Results
 ~~~~~~~
 
-The run below passed every one of the 45 tests of the list and excluded 58 points: 47 on property
+The run below passed every one of the 45 tests of the list and excluded 62 points: 51 on property
 declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant function of
 ``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. Every
 point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
-``kw_mux`` has branch points only, because its logic is continuous assignments.
+``kw_mux`` has branch points only, because its logic is continuous assignments. The run took
+1,794 s on a shared 8-core machine (build 491 s, tests 1,300 s).
 
 .. list-table:: ``make coverage NPROC=2`` at ``KW_CFG_SMALL``
    :header-rows: 1
@@ -462,8 +466,11 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
      - 40/40 (100.0%)
      - 28/28 (100.0%)
    * - ``kw_binner.sv``
-     - 18/18 (100.0%)
-     - 18/18 (100.0%)
+     - 6/6 (100.0%)
+     - 10/10 (100.0%)
+   * - ``kw_binner_group.sv``
+     - 45/45 (100.0%)
+     - 14/14 (100.0%)
    * - ``kw_csr.sv``
      - 95/95 (100.0%)
      - 50/50 (100.0%)
@@ -478,16 +485,19 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
      - 2/2 (100.0%)
    * - ``kw_extract.sv``
      - 41/41 (100.0%)
-     - 26/26 (100.0%)
-   * - ``kw_extract_table.sv``
      - 28/28 (100.0%)
+   * - ``kw_extract_table.sv``
+     - 24/24 (100.0%)
      - 16/16 (100.0%)
    * - ``kw_feature.sv``
-     - 39/39 (100.0%)
-     - 34/34 (100.0%)
+     - 30/30 (100.0%)
+     - 26/26 (100.0%)
+   * - ``kw_feature_lane.sv``
+     - 7/7 (100.0%)
+     - 6/6 (100.0%)
    * - ``kw_ingress.sv``
-     - 37/37 (100.0%)
-     - 62/62 (100.0%)
+     - 55/55 (100.0%)
+     - 70/70 (100.0%)
    * - ``kw_instcam.sv``
      - 10/10 (100.0%)
      - 22/22 (100.0%)
@@ -499,10 +509,13 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
      - 32/32 (100.0%)
    * - ``kw_mux.sv``
      - 0/0 (100.0%)
-     - 18/18 (100.0%)
+     - 24/24 (100.0%)
    * - ``kw_node.sv``
-     - 6/6 (100.0%)
-     - 20/20 (100.0%)
+     - 1/1 (100.0%)
+     - 4/4 (100.0%)
+   * - ``kw_node_tree.sv``
+     - 10/10 (100.0%)
+     - 16/16 (100.0%)
    * - ``kw_ram_1r1w.sv``
      - 1/1 (100.0%)
      - 8/8 (100.0%)
@@ -516,11 +529,13 @@ point left after the exclusions was reached, and all 115 bins of the 15 covergro
      - 24/24 (100.0%)
      - 26/26 (100.0%)
    * - total
-     - 665/665 (100.0%)
-     - 509/509 (100.0%)
+     - 715/715 (100.0%)
+     - 529/529 (100.0%)
 
-``make coverage-ci`` reached the same figures from the 10 tests of the CI list, which was chosen
-from the run at -O0 in the table below.
+``make coverage-ci`` reached the same figures from the 10 tests of the CI list in 247 s with the
+build reused. The list was chosen from the earlier run at -O0 in the table below, and after the
+run above ``make coverage`` found that it still reaches all 944 points that the whole list
+reached.
 
 The times below were measured on 8 cores shared with other jobs. The runs with ``NPROC=2`` saw a
 load average of 20 to 50. The run with ``NPROC=8`` started at a load average of 8 from other jobs,

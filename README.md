@@ -46,11 +46,11 @@ ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 |---|---|
 | `make ci` | `lint`, `elab`, `test`, `formal` and `coverage-ci`, as CI runs them |
 | `make lint` | Verilator `-Wall` and slang on the shipped, layout and proof builds |
-| `make elab` | Yosys elaboration, failing on latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the shipped build, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
 | `make formal` | SymbiYosys proofs of fixed latency, context atomicity and ordering at `KW_CFG_FORMAL` |
-| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90% or on an unhit bin |
+| `make coverage` | every top-level test at `KW_CFG_SMALL` with line, branch and cover-point coverage, failing under 90%, on an unhit bin, or when the CI list misses a point that the whole list reaches |
 | `make coverage-ci` | the same build and checks with only the tests of `dv/coverage/ci_tests.txt`, which reach every point that the whole list reaches |
 | `make coverage-select` | `make coverage`, then a new `dv/coverage/ci_tests.txt` chosen from its per-test data |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` in one guarded build at `KW_CFG_SMALL`, each row's test run with `+MUTANT=<id>` |
@@ -83,7 +83,7 @@ shipped size and passed every unit testbench and all 45 top-level tests of the l
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps (a fresh model every 50th) with 993,408 messages, each with its record, none lost and each with its context, L = 10, spread 0, run once on the CI build of this RTL in 2,919 s; `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` in CI at `KW_CFG_SMALL` (10 tests of `dv/coverage/ci_tests.txt`); `make coverage` runs every test | in the CI run above, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit. The whole list (`make coverage`) reached 665 of 665 lines and 509 of 509 branches before the front-end, binner and node changes were merged and was not rerun since. |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 45 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit, and the CI list reaches all 944 points that the whole list reached. `make coverage-ci` gave the same figures |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 30 rows in the guarded build of the 6-core CI run above: 27 killed, rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, and row 31 survived its test `same_instrument`. A guarded run with `cam_rewrite` killed row 31, and its row now names that test. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. The guarded verdicts of the 27 rows that also ran on their own copies match those runs |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). On 2 cores (`taskset -c 0,1`, at the same time as the 6-core run) it took 4,774 s (79.6 minutes, within the 100-minute limit), with the full-size testbench build at 1,880 s, and failed only at the same mutant. Row 31 now names `cam_rewrite`, so neither run is of the exact commit that lands. |
@@ -231,8 +231,7 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 
 | Item | Reason |
 |---|---|
-| `make elab` checks the layout build | CI elaborates `KW_CFG_PNR`, which took 31 s and 0.36 GB in the CI run recorded above. `make elab ELAB_BUILD=KW_CFG` passed in 85 s at 1.0 GB before the comparator and node loops were merged; a run on this RTL was starved of processor time by other jobs and stopped at its 600 s limit while still reading the sources, so the shipped size has not been checked on this RTL. |
-| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. It took 473 s with `NPROC=2` on a heavily loaded 8-core machine (`make coverage` with `NPROC=8` took 729 s there), and from its CPU time it should add 3 to 4 minutes to CI on 8 quiet cores and about 5 on 2, which has not been measured. After a change to the RTL or the tests the list can go stale. CI then still checks the targets, but it can pass with fewer points reached than the whole list would reach, so rerun `make coverage-select` after such a change. |
+| Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
 | CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |
 | Layout incomplete | Of the six units that fit, `kw_ctx`, `kw_ingress` and `kw_csr` pass `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |

@@ -51,6 +51,11 @@ export PLACE_DENSITY ?= 0.60
 # Timing repair
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN ?= 10
+# kw_state repairs hold to zero slack. After clock tree synthesis about 4,000 of its endpoints are
+# within 10 ps of hold at the fast corner, and the repair visits each of them once per pass, so the
+# port paths that need a second pass were still at -35.7 ps after 16 minutes, halfway through the
+# first pass. At zero the first pass has about 1,000 endpoints and takes about 6 minutes.
+KW_HOLD_MARGIN_kw_state = 0
+export HOLD_SLACK_MARGIN ?= $(or $(KW_HOLD_MARGIN_$(KW_UNIT)),10)
 export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl

@@ -81,7 +81,7 @@ help:
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
-	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): smoke in Verilator, reset from X in Icarus"
+	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): tests in Verilator, reset from X in Icarus"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal coverage-ci mutants
@@ -219,7 +219,7 @@ pnr:
 # Gate-level check of the whole block at a reduced build. GLS_TESTS lists the top-level tests to
 # run on the netlist as name:seed.
 GLS_BUILD ?= KW_CFG_SMALL
-GLS_TESTS ?= smoke:1
+GLS_TESTS ?= smoke:1 random:1
 
 gls:
 	@ulimit -v $(SYNTH_MEMORY_KB); GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls $(NPROC)

@@ -5,7 +5,7 @@ set -euo pipefail
 build=$1
 work=$(mkdir -p "$2" && cd "$2" && pwd)
 jobs=${3:-2}
-tests=${GLS_TESTS:-smoke:1}
+tests=${GLS_TESTS:-smoke:1 random:1}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cell_dir=$flow_home/platforms/asap7/verilog/stdcell
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
@@ -95,7 +95,7 @@ say "flattening the netlist into Liberty functions, log in $work/flatten.log"
   echo "opt_clean -purge"
   echo "check -assert"
   echo "rename kw_top kw_top_gate"
-  echo "write_verilog -noattr $work/kw_top_gate.v"
+  echo "write_verilog -noattr $work/kw_top_gate.v.new"
 } >"$work/flatten.ys.new"
 
 # Keep the flat netlist when the script and the netlist have not changed
@@ -107,6 +107,7 @@ else
   rm -f "$work/kw_top_gate.v"
   timeout 1800 yosys -q -l "$work/flatten.log" -s "$work/flatten.ys" >/dev/null ||
     fail "flattening, see $work/flatten.log"
+  mv "$work/kw_top_gate.v.new" "$work/kw_top_gate.v"
 fi
 
 # Build the testbench around the netlist. The property module is left out, because it binds to
@@ -115,7 +116,7 @@ grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
 say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
 timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-  --x-assign unique --x-initial unique --output-split 20000 \
+  --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
   -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \

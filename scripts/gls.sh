@@ -23,10 +23,16 @@ fail() {
   exit 1
 }
 
+# Print the elapsed time and peak memory that /usr/bin/time wrote
+usage() {
+  awk 'NF == 2 {printf "%d s, peak memory %.1f GB", $1, $2 / 1048576; found = 1} END {exit !found}' "$1"
+}
+
 # Check the tools and files
 for tool in yosys verilator iverilog vvp sta python3 timeout; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
+[[ -x /usr/bin/time ]] || fail "/usr/bin/time is missing"
 shopt -s nullglob
 cell_models=("$cell_dir"/*RVT*.v)
 libs=()
@@ -50,18 +56,44 @@ stat=$work/syn/reports/asap7/kw_top/base/synth_stat.txt
 cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
 [[ -n $cells ]] || fail "no cell count in $stat"
 tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
-say "netlist of $cells cells, $tiles RAM tiles"
+flops=$(grep -cE '^\s*(ASYNC_DFF|DFF|SDF)[A-Za-z0-9_]* ' "$netlist" || true)
+((flops > 0)) || fail "no flip-flop found in $netlist"
+say "netlist of $cells cells, $flops flip-flops, $tiles RAM tiles"
+
+# Sum the synthesis steps from the ORFS logs, which keep their figures when make finds the
+# netlist up to date
+synth_logs=$work/syn/logs/asap7/kw_top/base
+synth_usage=$(grep -h "Peak memory" "$synth_logs"/1_*.log 2>/dev/null | awk '
+  {
+    elapsed = $3
+    sub(/\[.*/, "", elapsed)
+    split(elapsed, parts, ":")
+    seconds = 0
+    for (i = 1; i in parts; i++) seconds = seconds * 60 + parts[i]
+    total += seconds
+    memory = $0
+    sub(/.*Peak memory: /, "", memory)
+    sub(/KB.*/, "", memory)
+    if (memory + 0 > peak) peak = memory + 0
+    steps++
+  }
+  END {
+    if (steps == 0) exit 1
+    printf "%d steps, %.0f s, peak memory %.1f GB", steps, total, peak / 1048576
+  }') || fail "no synthesis time in $synth_logs"
+say "synthesis took $synth_usage"
 
 failed=()
 
 # Start the netlist from unknown state in Icarus, with the cell models, and check the reset
 say "building the reset check from unknown state with Icarus, log in $work/reset.build.log"
-timeout 1800 iverilog -g2012 -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" \
+/usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" \
   dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" \
   >"$work/reset.build.log" 2>&1 || {
   head -20 "$work/reset.build.log"
   fail "Icarus build, see $work/reset.build.log"
 }
+say "Icarus build took $(usage "$work/reset.build.time")"
 if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' "$work/reset.build.log"; then
   fail "the Icarus testbench does not match the netlist's ports"
 fi
@@ -115,7 +147,7 @@ fi
 grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
 say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
-timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+/usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
   --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
@@ -124,7 +156,7 @@ timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
   grep -E '^%Error|error:' "$work/sim/build.log" | head -20 || true
   fail "Verilator build, see $work/sim/build.log"
 }
-say "built"
+say "built in $(usage "$work/sim/build.time")"
 
 # Run the top-level tests
 for entry in $tests; do

@@ -83,36 +83,57 @@ synth_usage=$(grep -h "Peak memory" "$synth_logs"/1_*.log 2>/dev/null | awk '
   }') || fail "no synthesis time in $synth_logs"
 say "synthesis took $synth_usage"
 
-failed=()
-
-# Start the netlist from unknown state in Icarus, with the cell models, and check the reset
-say "building the reset check from unknown state with Icarus, log in $work/reset.build.log"
-/usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" \
-  dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" \
-  >"$work/reset.build.log" 2>&1 || {
-  head -20 "$work/reset.build.log"
-  fail "Icarus build, see $work/reset.build.log"
-}
-say "Icarus build took $(usage "$work/reset.build.time")"
-if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' "$work/reset.build.log"; then
-  fail "the Icarus testbench does not match the netlist's ports"
-fi
-
-# Run it with the data inputs at zero, then unknown
-for mode in zero unknown; do
-  log=$work/reset_$mode.log
-  plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
-  # shellcheck disable=SC2086
-  timeout 3600 vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
-  grep -E '^gls: ' "$log" | head -24 || true
-  if grep -q '^GLS RESET PASSED' "$log"; then
-    say "reset check with data inputs $mode passed: $(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')"
-  else
-    grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
-    say "reset check with data inputs $mode FAILED, log in $log"
-    failed+=("reset:$mode")
+# Check the reset of the netlist from unknown state in Icarus, with the cell models
+reset_check() {
+  local mode log plusarg summary result=0
+  say "reset: building the check with Icarus, log in $work/reset.build.log"
+  /usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 -D KW_RAM_MACRO \
+    -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" \
+    "${cell_models[@]}" "$cell_dir/empty.v" >"$work/reset.build.log" 2>&1 || {
+    head -20 "$work/reset.build.log"
+    fail "reset: Icarus build, see $work/reset.build.log"
+  }
+  if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' \
+    "$work/reset.build.log"; then
+    fail "reset: the Icarus testbench does not match the netlist's ports"
   fi
-done
+  say "reset: built in $(usage "$work/reset.build.time")"
+
+  # Run it with the data inputs at zero, then unknown
+  for mode in zero unknown; do
+    log=$work/reset_$mode.log
+    plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
+    # shellcheck disable=SC2086
+    /usr/bin/time -o "$work/reset_$mode.time" -f "%e %M" timeout 3600 \
+      vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
+    grep -E '^gls: ' "$log" | head -24 | sed 's/^gls: /gls:   reset: /' || true
+    if grep -q '^GLS RESET PASSED' "$log"; then
+      summary=$(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')
+      say "reset: data inputs $mode passed in $(usage "$work/reset_$mode.time"), $summary"
+    else
+      grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
+      say "reset: data inputs $mode FAILED, log in $log"
+      result=1
+    fi
+  done
+  return $result
+}
+
+# Stop a process and everything under it
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1" || true); do
+    stop_tree "$child"
+  done
+  kill "$1" 2>/dev/null || true
+}
+
+# Run the reset check alongside the Verilator build to shorten the run. Each one alone stays
+# under a few GB at this build.
+reset_check &
+reset_pid=$!
+trap '[[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"' EXIT
+failed=()
 
 # Map the cells to their Liberty functions for Verilator, which cannot read the cell models
 say "flattening the netlist into Liberty functions, log in $work/flatten.log"
@@ -137,9 +158,10 @@ if cmp -s "$work/flatten.ys.new" "$work/flatten.ys" && [[ $work/kw_top_gate.v -n
 else
   mv "$work/flatten.ys.new" "$work/flatten.ys"
   rm -f "$work/kw_top_gate.v"
-  timeout 1800 yosys -q -l "$work/flatten.log" -s "$work/flatten.ys" >/dev/null ||
-    fail "flattening, see $work/flatten.log"
+  /usr/bin/time -o "$work/flatten.time" -f "%e %M" timeout 1800 yosys -q -l "$work/flatten.log" \
+    -s "$work/flatten.ys" >/dev/null || fail "flattening, see $work/flatten.log"
   mv "$work/kw_top_gate.v.new" "$work/kw_top_gate.v"
+  say "flattened in $(usage "$work/flatten.time")"
 fi
 
 # Build the testbench around the netlist. The property module is left out, because it binds to
@@ -147,8 +169,8 @@ fi
 grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
 say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
-/usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-  --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
+/usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert \
+  -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
   -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \
@@ -187,6 +209,11 @@ for entry in $tests; do
     failed+=("$name:$seed")
   fi
 done
+
+# Collect the reset check
+say "waiting for the reset check"
+wait "$reset_pid" || failed+=("reset")
+reset_pid=""
 
 if ((${#failed[@]})); then
   fail "${failed[*]} on the netlist of $cells cells at $build"

@@ -128,8 +128,8 @@ stop_tree() {
   kill "$1" 2>/dev/null || true
 }
 
-# Run the reset check alongside the Verilator build to shorten the run. Each one alone stays
-# under a few GB at this build.
+# Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
+# that at KW_CFG_SMALL the Icarus build peaks at about 6 GB and the flattening at about 7 GB.
 reset_check &
 reset_pid=$!
 trap '[[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"' EXIT

@@ -85,19 +85,29 @@ say "synthesis took $synth_usage"
 
 # Check the reset of the netlist from unknown state in Icarus, with the cell models
 reset_check() {
-  local mode log plusarg summary result=0
-  say "reset: building the check with Icarus, log in $work/reset.build.log"
-  /usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 -D KW_RAM_MACRO \
-    -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" \
-    "${cell_models[@]}" "$cell_dir/empty.v" >"$work/reset.build.log" 2>&1 || {
-    head -20 "$work/reset.build.log"
-    fail "reset: Icarus build, see $work/reset.build.log"
-  }
+  local mode log plusarg summary source stale=0 result=0
+
+  # Keep the Icarus build when it is newer than the netlist, the testbench and the RAM model
+  for source in "$netlist" dv/gls/tb_gls_reset.sv "$macro_model"; do
+    [[ $work/reset.vvp -nt $source ]] || stale=1
+  done
+  if ((stale)); then
+    say "reset: building the check with Icarus, log in $work/reset.build.log"
+    rm -f "$work/reset.vvp"
+    /usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 \
+      -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "$macro_model" \
+      "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" >"$work/reset.build.log" 2>&1 || {
+      head -20 "$work/reset.build.log"
+      fail "reset: Icarus build, see $work/reset.build.log"
+    }
+    say "reset: built in $(usage "$work/reset.build.time")"
+  else
+    say "reset: Icarus build up to date, built in $(usage "$work/reset.build.time")"
+  fi
   if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' \
     "$work/reset.build.log"; then
     fail "reset: the Icarus testbench does not match the netlist's ports"
   fi
-  say "reset: built in $(usage "$work/reset.build.time")"
 
   # Run it with the data inputs at zero, then unknown
   for mode in zero unknown; do

@@ -5,7 +5,7 @@ set -euo pipefail
 build=$1
 work=$(mkdir -p "$2" && cd "$2" && pwd)
 jobs=${3:-2}
-tests=${GLS_TESTS:-smoke:1}
+tests=${GLS_TESTS:-smoke:1 random:1}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cell_dir=$flow_home/platforms/asap7/verilog/stdcell
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
@@ -23,10 +23,16 @@ fail() {
   exit 1
 }
 
+# Print the elapsed time and peak memory that /usr/bin/time wrote
+usage() {
+  awk 'NF == 2 {printf "%d s, peak memory %.1f GB", $1, $2 / 1048576; found = 1} END {exit !found}' "$1"
+}
+
 # Check the tools and files
 for tool in yosys verilator iverilog vvp sta python3 timeout; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
+[[ -x /usr/bin/time ]] || fail "/usr/bin/time is missing"
 shopt -s nullglob
 cell_models=("$cell_dir"/*RVT*.v)
 libs=()
@@ -50,37 +56,94 @@ stat=$work/syn/reports/asap7/kw_top/base/synth_stat.txt
 cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
 [[ -n $cells ]] || fail "no cell count in $stat"
 tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
-say "netlist of $cells cells, $tiles RAM tiles"
+flops=$(grep -cE '^\s*(ASYNC_DFF|DFF|SDF)[A-Za-z0-9_]* ' "$netlist" || true)
+((flops > 0)) || fail "no flip-flop found in $netlist"
+say "netlist of $cells cells, $flops flip-flops, $tiles RAM tiles"
 
-failed=()
+# Sum the synthesis steps from the ORFS logs, which keep their figures when make finds the
+# netlist up to date
+synth_logs=$work/syn/logs/asap7/kw_top/base
+synth_usage=$(grep -h "Peak memory" "$synth_logs"/1_*.log 2>/dev/null | awk '
+  {
+    elapsed = $3
+    sub(/\[.*/, "", elapsed)
+    split(elapsed, parts, ":")
+    seconds = 0
+    for (i = 1; i in parts; i++) seconds = seconds * 60 + parts[i]
+    total += seconds
+    memory = $0
+    sub(/.*Peak memory: /, "", memory)
+    sub(/KB.*/, "", memory)
+    if (memory + 0 > peak) peak = memory + 0
+    steps++
+  }
+  END {
+    if (steps == 0) exit 1
+    printf "%d steps, %.0f s, peak memory %.1f GB", steps, total, peak / 1048576
+  }') || fail "no synthesis time in $synth_logs"
+say "synthesis took $synth_usage"
 
-# Start the netlist from unknown state in Icarus, with the cell models, and check the reset
-say "building the reset check from unknown state with Icarus, log in $work/reset.build.log"
-timeout 1800 iverilog -g2012 -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" \
-  dv/gls/tb_gls_reset.sv "$macro_model" "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" \
-  >"$work/reset.build.log" 2>&1 || {
-  head -20 "$work/reset.build.log"
-  fail "Icarus build, see $work/reset.build.log"
-}
-if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' "$work/reset.build.log"; then
-  fail "the Icarus testbench does not match the netlist's ports"
-fi
+# Check the reset of the netlist from unknown state in Icarus, with the cell models
+reset_check() {
+  local mode log plusarg summary source stale=0 result=0
 
-# Run it with the data inputs at zero, then unknown
-for mode in zero unknown; do
-  log=$work/reset_$mode.log
-  plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
-  # shellcheck disable=SC2086
-  timeout 3600 vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
-  grep -E '^gls: ' "$log" | head -24 || true
-  if grep -q '^GLS RESET PASSED' "$log"; then
-    say "reset check with data inputs $mode passed: $(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')"
+  # Keep the Icarus build when it is newer than the netlist, the testbench and the RAM model
+  for source in "$netlist" dv/gls/tb_gls_reset.sv "$macro_model"; do
+    [[ $work/reset.vvp -nt $source ]] || stale=1
+  done
+  if ((stale)); then
+    say "reset: building the check with Icarus, log in $work/reset.build.log"
+    rm -f "$work/reset.vvp"
+    /usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 \
+      -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "$macro_model" \
+      "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" >"$work/reset.build.log" 2>&1 || {
+      head -20 "$work/reset.build.log"
+      fail "reset: Icarus build, see $work/reset.build.log"
+    }
+    say "reset: built in $(usage "$work/reset.build.time")"
   else
-    grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
-    say "reset check with data inputs $mode FAILED, log in $log"
-    failed+=("reset:$mode")
+    say "reset: Icarus build up to date, built in $(usage "$work/reset.build.time")"
   fi
-done
+  if grep -E 'expects [0-9]+ bits|[Pp]adding|[Pp]ort .* not found|[Uu]nknown module' \
+    "$work/reset.build.log"; then
+    fail "reset: the Icarus testbench does not match the netlist's ports"
+  fi
+
+  # Run it with the data inputs at zero, then unknown
+  for mode in zero unknown; do
+    log=$work/reset_$mode.log
+    plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
+    # shellcheck disable=SC2086
+    /usr/bin/time -o "$work/reset_$mode.time" -f "%e %M" timeout 3600 \
+      vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
+    grep -E '^gls: ' "$log" | head -24 | sed 's/^gls: /gls:   reset: /' || true
+    if grep -q '^GLS RESET PASSED' "$log"; then
+      summary=$(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')
+      say "reset: data inputs $mode passed in $(usage "$work/reset_$mode.time"), $summary"
+    else
+      grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
+      say "reset: data inputs $mode FAILED, log in $log"
+      result=1
+    fi
+  done
+  return $result
+}
+
+# Stop a process and everything under it
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1" || true); do
+    stop_tree "$child"
+  done
+  kill "$1" 2>/dev/null || true
+}
+
+# Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
+# that at KW_CFG_SMALL the Icarus build peaks at about 6 GB and the flattening at about 7 GB.
+reset_check &
+reset_pid=$!
+trap '[[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"' EXIT
+failed=()
 
 # Map the cells to their Liberty functions for Verilator, which cannot read the cell models
 say "flattening the netlist into Liberty functions, log in $work/flatten.log"
@@ -95,7 +158,7 @@ say "flattening the netlist into Liberty functions, log in $work/flatten.log"
   echo "opt_clean -purge"
   echo "check -assert"
   echo "rename kw_top kw_top_gate"
-  echo "write_verilog -noattr $work/kw_top_gate.v"
+  echo "write_verilog -noattr $work/kw_top_gate.v.new"
 } >"$work/flatten.ys.new"
 
 # Keep the flat netlist when the script and the netlist have not changed
@@ -105,8 +168,10 @@ if cmp -s "$work/flatten.ys.new" "$work/flatten.ys" && [[ $work/kw_top_gate.v -n
 else
   mv "$work/flatten.ys.new" "$work/flatten.ys"
   rm -f "$work/kw_top_gate.v"
-  timeout 1800 yosys -q -l "$work/flatten.log" -s "$work/flatten.ys" >/dev/null ||
-    fail "flattening, see $work/flatten.log"
+  /usr/bin/time -o "$work/flatten.time" -f "%e %M" timeout 1800 yosys -q -l "$work/flatten.log" \
+    -s "$work/flatten.ys" >/dev/null || fail "flattening, see $work/flatten.log"
+  mv "$work/kw_top_gate.v.new" "$work/kw_top_gate.v"
+  say "flattened in $(usage "$work/flatten.time")"
 fi
 
 # Build the testbench around the netlist. The property module is left out, because it binds to
@@ -114,8 +179,8 @@ fi
 grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
 say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
-timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-  --x-assign unique --x-initial unique --output-split 20000 \
+/usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert \
+  -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
   -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \
@@ -123,7 +188,7 @@ timeout 7200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
   grep -E '^%Error|error:' "$work/sim/build.log" | head -20 || true
   fail "Verilator build, see $work/sim/build.log"
 }
-say "built"
+say "built in $(usage "$work/sim/build.time")"
 
 # Run the top-level tests
 for entry in $tests; do
@@ -154,6 +219,11 @@ for entry in $tests; do
     failed+=("$name:$seed")
   fi
 done
+
+# Collect the reset check
+say "waiting for the reset check"
+wait "$reset_pid" || failed+=("reset")
+reset_pid=""
 
 if ((${#failed[@]})); then
   fail "${failed[*]} on the netlist of $cells cells at $build"

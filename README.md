@@ -58,7 +58,7 @@ ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 | `make targets` | the four targets at their full figures on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
 | `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at 8 trees and 256 comparators (not in CI) |
-| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` test on its netlist in Verilator, and a reset from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI) |
+| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` and `random` seed 1 tests on its netlist in Verilator, and a reset of the netlist from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI, needs about 8 GB free) |
 
 `SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
@@ -85,6 +85,7 @@ shipped size and passed every unit testbench and all 45 top-level tests of the l
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 45 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit, and the CI list reaches all 944 points that the whole list reached. `make coverage-ci` gave the same figures |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
+| The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 30 rows in the guarded build of the 6-core CI run above: 27 killed, rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, and row 31 survived its test `same_instrument`. A guarded run with `cam_rewrite` killed row 31, and its row now names that test. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. The guarded verdicts of the 27 rows that also ran on their own copies match those runs |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). On 2 cores (`taskset -c 0,1`, at the same time as the 6-core run) it took 4,774 s (79.6 minutes, within the 100-minute limit), with the full-size testbench build at 1,880 s, and failed only at the same mutant. Row 31 now names `cam_rewrite`, so neither run is of the exact commit that lands. |
 
@@ -116,7 +117,7 @@ jobs. Where the RTL changed after the run, the table says how.
 | `kw_instcam` | 118,714 | 16,808 | 15,985 | +508.4 | current |
 | `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
 | `kw_feature` | 135,840 | 5,146 | 14,235 | +938.1 | current |
-| `kw_binner` | 1,404,911 | 60,998 | 148,399 | +716.4 | the same logic with each row's comparators as generate scopes; the loops that replaced them for the simulator were not synthesized here |
+| `kw_binner` | 1,399,247 | 60,998 | 148,077 | +711.9 | current (the generate form of each row's comparators gave 1,404,911 cells and +716.4 ps) |
 | `kw_node` | 1,084,714 | 48,428 | 122,745 | +128.0 | the same logic with each tree's node walk as generate scopes; the loop that replaced it was not synthesized here |
 | `kw_tree` | 503,284 | 66,506 | 61,614 | +858.0 | current |
 | `kw_align` | 22,803 | 3,856 | 3,052 | +719.8 | current |
@@ -132,7 +133,7 @@ Per stage edge, the slack of the paths that end there:
 | E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
 | E4 | +1,266 | `kw_feature`, field minus offset |
 | E5 | +1,177 | `kw_feature`, feature values (`kw_binner` lane selects +1,624) |
-| E6 | +716.4 | `kw_binner`, bins per feature |
+| E6 | +711.9 | `kw_binner`, bins per feature |
 | E7 | +128.0 | `kw_node` side of the node to tree crossing (`dirs_t`, half the period); the node banks +1,497 and `kw_tree` alone +858.0 |
 | E8 | +1,768.5 | `kw_tree`, carry-save sum with the action thresholds |
 | E9 | +719.8 | `kw_align`, from the `score_t` crossing to the port register (`kw_tree`'s side +983.5) |
@@ -235,7 +236,7 @@ size, so their layout would say little about E7 and E8, which rest on the synthe
 | CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |
 | Layout incomplete | Of the six units that fit, `kw_ctx`, `kw_ingress` and `kw_csr` pass `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
 | Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |
-| Synthesis of the loop form | `kw_binner_group` and `kw_node_tree` were rewritten from generate scopes into loops for the simulator after their synthesis runs. The loops unroll into the same per-comparator and per-node logic, but the figures in the synthesis table come from the generate form. |
+| Synthesis of the loop form of `kw_node_tree` | `kw_node_tree` was rewritten from generate scopes into a loop for the simulator after its synthesis run. The loop unrolls into the same per-node logic, but the `kw_node` figures in the synthesis table come from the generate form. `kw_binner_group` went through the same rewrite and was synthesized again in its loop form (the table's figure). |
 | Front-end timing is before placement | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and only the joint `kw_front` run times that wire. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |

@@ -57,7 +57,7 @@ ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 | `make mutants MUTANT=<id>` | one row (or several) on its own copy of the sources at `KW_CFG_SMALL` |
 | `make targets` | the four targets at their full figures on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
-| `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at 8 trees and 256 comparators (not in CI) |
+| `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at the layout builds (not in CI) |
 | `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` and `random` seed 1 tests on its netlist in Verilator, and a reset of the netlist from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI, needs about 8 GB free) |
 
 `SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
@@ -65,16 +65,26 @@ example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which b
 faster than the shipped size.
 
 The build is chosen with one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`. `KW_CFG` is the
-shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) is used by `make pnr`, `KW_CFG_SMALL`
-(2 trees, 64 comparators) by the coverage targets and `make mutants`, and `KW_CFG_FORMAL` (2 trees of
+shipped build. `KW_CFG_PNR` (8 trees, 256 comparators) and `KW_CFG_PNR_REDUCED` (1 tree, 32
+comparators, 64 instruments, 4 types of 8 descriptors, 8 features, 2 feature lanes) are used by
+`make pnr`, `KW_CFG_SMALL` (2 trees, 64 comparators) by the coverage targets, `make mutants` and
+`make gls`, and `KW_CFG_FORMAL` (2 trees of
 depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one
 filter entry and a log FIFO of 2) by `make formal`.
+
+## Release status
+
+This version is not release 1.0. Every feature is in RTL and tested at the top level, the targets
+are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean: six of the
+twelve units pass, `kw_state` misses hold at the fast corner, and five units have not finished
+their layout (see Layout and Known issues).
 
 ## Results
 
 Each figure below names the make target that measured it on this repository. The test figures
-come from the `make test` step of one `.ci/run` on a clean clone, which built the testbench at the
-shipped size and passed every unit testbench and all 45 top-level tests of the list (49 in all).
+come from the `make test` step of one `.ci/run` on a clean clone of this RTL, which built the
+testbench at the shipped size and passed every unit testbench and all 45 top-level tests of the
+list (49 in all).
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
@@ -86,8 +96,8 @@ shipped size and passed every unit testbench and all 45 top-level tests of the l
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 45 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit, and the CI list reaches all 944 points that the whole list reached. `make coverage-ci` gave the same figures |
 | Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
 | The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 30 rows in the guarded build of the 6-core CI run above: 27 killed, rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, and row 31 survived its test `same_instrument`. A guarded run with `cam_rewrite` killed row 31, and its row now names that test. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. The guarded verdicts of the 27 rows that also ran on their own copies match those runs |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | missed on 8 cores, not yet measured on a quiet machine: one run on 6 cores (`taskset -c 2-7`) of this 8-core machine, shared with layout and synthesis jobs, took 2,660 s (lint 3 min, elab 31 s, full-size testbench build 1,364 s, 49 tests about 7 min, proofs 95 s, coverage 213 s, mutants 581 s) and failed only because mutant 31 survived its test (see Known issues). On 2 cores (`taskset -c 0,1`, at the same time as the 6-core run) it took 4,774 s (79.6 minutes, within the 100-minute limit), with the full-size testbench build at 1,880 s, and failed only at the same mutant. Row 31 now names `cam_rewrite`, so neither run is of the exact commit that lands. |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed by their tests and rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 418 s after a 190 s build. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. Row 31 names `cam_rewrite`, because `same_instrument`, its first test, did not kill it |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,610 s (26.8 minutes) on the 8 cores of this machine, with one two-thread layout running beside it: lint, elab 73 s, full-size testbench build 386 s, 49 tests, proofs 104 s, coverage 222 s, mutants 608 s, every step passed. On 2 cores (`taskset -c 0,1`) an earlier run of the same steps took 4,774 s (79.6 minutes), with elab then at the layout build, which is about a minute shorter |
 
 ### Synthesis
 
@@ -142,102 +152,102 @@ Per stage edge, the slack of the paths that end there:
 ### Layout
 
 `make pnr` lays out each unit on its own with the stock ORFS flow on ASAP7, from one configuration
-(`syn/config.mk`) and one set of constraints (`syn/kw.sdc`, 2.78 ns). It uses `KW_CFG_PNR`, which
-has 8 trees and 256 comparators and the shipped size of everything else. Each unit is elaborated
-inside `kw_top` as for synthesis, then placed, given a clock tree and routed, and
-`syn/pnr/report.tcl` checks the result with OpenRCX parasitics at the slow (WC) and fast (BC)
-corners. The target fails on an unrouted net, a router violation, or negative setup or hold slack
-at either corner. `make pnr UNIT=<unit> NUM_CORES=<n>` lays out one unit with n threads, and its
-reports are in `<BUILD_DIR>/pnr/<unit>/`.
+(`syn/config.mk`) and one set of constraints (`syn/kw.sdc`, 2.78 ns). The whole block is far past
+40,000 cells at every build that the testbench runs (609,055 cells at `KW_CFG_SMALL`, from
+`make gls`), so it is laid out unit by unit. Six units use the layout build `KW_CFG_PNR` (8 trees,
+256 comparators and the shipped size of everything else). The six that pass 40,000 cells at that
+build (`kw_extract`, `kw_instcam`, `kw_feature`, `kw_binner`, `kw_node` and `kw_tree`) use the
+reduced layout build `KW_CFG_PNR_REDUCED` (1 tree, 32 comparators, 64 instruments, 4 types of 8
+descriptors, 8 features and 2 feature lanes), which brings each of them under 40,000 cells (see
+Reduced layout build below). Each unit is elaborated inside `kw_top` as for synthesis, then placed, given a clock
+tree and routed, and `syn/pnr/report.tcl` checks the result with OpenRCX parasitics at the slow
+(WC) and fast (BC) corners. The target fails on an unrouted net, a router violation, or negative
+setup or hold slack at either corner. `make pnr UNIT=<unit> NUM_CORES=<n>` lays out one unit with
+n threads, and its reports are in `<BUILD_DIR>/pnr/<unit>/`.
 
 A unit with many ports for its logic gets a lower utilization, so that every pin fits on its die
-edge. Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may
-add as many buffers as the unit has instances, because every port that reaches a flop through no
-logic needs hold buffers of its own (`syn/pnr/repair.tcl`). The 20 RAM tiles of
-`kw_state` are placed by `syn/pnr/macros.tcl` as a fixed grid in the middle of the core, with a
-10 um routing channel on the pin side of each column. Port delays are taken from the clock arrival
-at one of the unit's own flops, so that after clock tree synthesis the registers beyond the ports
-see the unit's insertion delay at each corner, as they would on a balanced clock tree.
+edge. Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may add
+as many buffers as the unit has instances, because every port that reaches a flop through no logic
+needs hold buffers of its own (`syn/pnr/repair.tcl`). `kw_state` repairs hold to zero slack, as
+`syn/config.mk` explains: with a 10 ps margin its first repair pass visits about 4,000 endpoints
+one buffer at a time, and the port paths that need a second pass wait behind them. The 20 RAM
+tiles of `kw_state` are placed by `syn/pnr/macros.tcl` as a fixed grid in the middle of the core,
+with a 10 um routing channel on the pin side of each column. Port delays are taken from the clock
+arrival at one of the unit's own flops, so that after clock tree synthesis the registers beyond the
+ports see the unit's insertion delay at each corner, as they would on a balanced clock tree.
 
-These runs were made on the RTL before the front end was re-pipelined (so the `kw_msgsplit` row is of the earlier front end) and before the comparator and node loops. The figures come from one `make pnr UNIT=<unit> NUM_CORES=3` run of each unit on a machine shared
-with other jobs (load average 20 to 45 on 8 cores), so the run times are several times those of an
-idle machine. Slack is the worst slack with the total negative slack in brackets, in ps. Cells
-include the buffers that the flow inserts, and area is that of cells and RAM tiles.
+The figures come from one `make pnr UNIT=<unit> NUM_CORES=2` run of each unit on this RTL, with up
+to five layouts, a gate-level run or a CI run sharing the 8-core machine. It swapped during detailed routing,
+so the times are well above those of an idle machine. Slack is the worst slack with the total
+negative slack in brackets, in ps. Cells include the buffers that the flow inserts, and area is that
+of cells and RAM tiles.
 
-| Command | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Time | Memory | Result |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `make pnr UNIT=kw_msgsplit` | 3,982 | 421 | +6.0 (0) | +47.5 (0) | +4.0 (0) | -23.4 (-2,821) | 0 | 41 min | 3.1 GB | miss, hold at BC |
-| `make pnr UNIT=kw_ctx` | 7,533 | 872 | +1,271.0 (0) | +1,769.9 (0) | +64.6 (0) | +11.3 (0) | 0 | 73 min | 2.9 GB | pass |
-| `make pnr UNIT=kw_ingress` | 17,347 | 2,103 | +56.1 (0) | +674.7 (0) | +59.5 (0) | +1.1 (0) | 0 | 146 min | 6.0 GB | pass |
-| `make pnr UNIT=kw_csr` | 22,100 | 2,690 | +1,296.4 (0) | +1,770.9 (0) | +53.3 (0) | +6.2 (0) | 0 | 124 min | 6.7 GB | pass |
-| `make pnr UNIT=kw_align` | | | | | | | | | | not run |
-| `make pnr UNIT=kw_state` | | | | | | | | | | stopped in clock tree synthesis (see below) |
+| Command | Build | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Time | Memory | Result |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `make pnr UNIT=kw_msgsplit` | `KW_CFG_PNR` | 3,832 | 409 | +485.2 (0) | +950.8 (0) | +45.8 (0) | +5.5 (0) | 0 | 29 min | 1.9 GB | pass |
+| `make pnr UNIT=kw_ctx` | `KW_CFG_PNR` | 6,921 | 827 | +1,268.9 (0) | +1,775.5 (0) | +52.5 (0) | +5.3 (0) | 0 | 49 min | 3.0 GB | pass |
+| `make pnr UNIT=kw_ingress` | `KW_CFG_PNR` | 16,943 | 2,079 | +332.3 (0) | +884.3 (0) | +51.5 (0) | +3.8 (0) | 0 | 112 min | 4.4 GB | pass |
+| `make pnr UNIT=kw_csr` | `KW_CFG_PNR` | 22,100 | 2,690 | +1,296.4 (0) | +1,770.9 (0) | +53.3 (0) | +6.2 (0) | 0 | 124 min | 6.7 GB | pass, from an earlier run on the same `kw_csr` RTL and settings |
+| `make pnr UNIT=kw_align` | `KW_CFG_PNR` | 27,753 | 3,467 | +547.4 (0) | +707.5 (0) | +47.8 (0) | +4.7 (0) | 0 | 144 min | 6.8 GB | pass |
+| `make pnr UNIT=kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | 2,899 | +794.4 (0) | +1,561.5 (0) | +37.7 (0) | +4.8 (0) | 0 | 156 min | 6.3 GB | pass |
+| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,429 at global route | 11,329 at global route | +205.7 (0) at global route | +469.4 (0) at global route | +47.2 (0) at global route | -23.4 (-173.9) at global route | not routed | not summed | 1.6 GB to global route | miss, hold at BC on RAM write pins; stopped before detailed route |
+| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,275 after clock tree synthesis | 4,553 | +261.9 (0) at global route | | +11.6 after repair at global route | | 1,082 when stopped | 3 h 30 min, stopped | 10.1 GB | not finished, stopped in the third pass of detailed routing |
+| `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 19,479 at synthesis | 2,371 at synthesis | +639.1 (0) after clock tree synthesis | | +10.05 after repair at global route | | not routed | 24 min, stopped | 0.85 GB | not finished, stopped at the start of detailed routing |
+| `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 17,009 at synthesis | 2,468 after clock tree synthesis | +671.8 (0) at global route | | | +10.1 (0) at global route | 3,733 when stopped | 66 min of detailed routing, stopped | 5.9 GB | not finished, stopped in the second pass of detailed routing |
+| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 36,865 at synthesis | 4,116 at synthesis | | | | | | | | not run |
+| `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 34,222 at synthesis | 3,893 at synthesis | | | | | | | | not run |
 
-`kw_msgsplit` misses hold at the fast corner on about 120 bits of `split_o` that come from
-`beat_i` through logic alone (for example `beat_i[145]` to `split_o[58]`). The two crossing budgets
-of `syn/kw.sdc` leave 90 ps for that logic at the slow corner. The minimum port delays and the clock
-uncertainty ask for at least about 50 ps on the same paths at the fast corner, and logic that slow
-at the fast corner takes more than 90 ps at the slow one, so no buffering meets both. The fix
-belongs in the RTL or in the crossing budgets, and none has been made.
+`kw_state` now repairs hold after clock tree synthesis to +0.003 ps at the fast corner with 1,613
+buffers (the port path `slot_i[62]`, which had stopped the earlier runs at -35.7 ps, ends at
++12.2 ps). At global route 55 endpoints miss hold at the fast corner, 49 of them write pins of the
+RAM tiles (the worst `pending_words_q[333]` to the `wdata_in[13]` pin of a tile, -23.4 ps). Those
+pins are driven straight from flops, and the tiles sit on a clock tree of their own whose offset
+against the register tree moved by 30 ps or more between the placement and routing estimates. The
+flow repairs no hold after the incremental global route. The fixes left to try are to put the tile
+clock pins on the register tree or to repair hold once more after global routing, and then to
+restore the 10 ps margin.
 
-`kw_state` placed with +246 ps of setup slack, but in clock tree synthesis the hold repair stopped
-improving at -35.7 ps (total -1,204 ps) on flops that a port drives through one buffer (for example
-`slot_i[62]`, whose only load has 2.1 ns of setup slack), while it kept adding buffers elsewhere.
-The same stall came back when the run was resumed from its placement with the raised buffer cap.
-Both runs were stopped by hand, the first after about 6,000 buffers, and the cause has not been
-found.
+`kw_instcam`, `kw_binner` and `kw_tree` were stopped only because their run time ran out. None of
+them had a negative slack or a global routing overflow when it stopped, and the router violations
+of `kw_instcam` were falling on every pass (9,484, 1,379, 1,082). `kw_extract` and `kw_node` have
+been synthesized at the reduced build but not laid out. The detailed router took up to 10 GB for the 34,000 cells of
+`kw_instcam`, so two such units cannot route side by side on this machine without swapping.
 
-The `kw_ingress` and `kw_csr` runs were suspended from outside the flow for about 30 minutes in
-detailed routing, which is part of their run times. Their hold repair after clock tree synthesis
-inserted 7,199 and 3,411 buffers, so their area is 56% and 24% above synthesis.
-`kw_align` was not started, because only two layouts were run at a time on this machine.
+The `kw_csr` row comes from a run on the same `kw_csr` RTL and flow settings, made before the
+front-end constraints of `syn/kw.sdc` changed, which do not apply to its ports. `kw_feature` and `kw_binner` are
+synthesized hierarchically: extraction keeps one `kw_feature_lane` and one `kw_binner_group` and
+ORFS maps each once, and OpenROAD then links the netlist flat, so every later stage works on the
+whole unit.
 
-`kw_msgsplit` and `kw_ctx` ran before the hold margin was lowered from 20 to 10 ps and the buffer
-cap raised (`syn/pnr/repair.tcl`), and their figures were checked again with the current
-`syn/pnr/report.tcl`.
+#### Reduced layout build
 
-#### Units past 40,000 cells
+The sizes of `KW_CFG_PNR_REDUCED` were chosen from trial syntheses of the six units at smaller
+builds of the configuration struct, so that each falls under 40,000 cells. The table gives the
+ORFS synthesis cell counts at both layout builds. At the reduced build the carry-save sum of
+`kw_tree` and the context select of `kw_node` are far smaller than at the shipped size, so their
+layout says little about stage edges E7 and E8, which rest on the synthesis figures.
 
-Six units are larger than 40,000 cells at the layout build, and they have not been laid out. At
-about 18 GB for 60,000 cells they would also pass the 20 GB memory limit of the target. The table
-gives the ORFS synthesis cell count of five trial builds of the configuration struct, made with
-`scripts/orfs.sh synth` on a copy of the sources. Every size that a trial build does not name is
-that of the layout build.
-
-| Trial build | Trees | Comparators | Instruments | Types | Descriptors | Features | Feature lanes |
-|---|---:|---:|---:|---:|---:|---:|---:|
-| A | 1 | 64 | 64 | 4 | 16 | 16 | 8 |
-| B | 2 | 64 | 64 | 4 | 16 | 16 | 8 |
-| C | 1 | 64 | 64 | 4 | 8 | 16 | 8 |
-| D | 1 | 32 | 64 | 4 | 8 | 8 | 4 |
-| E | 1 | 32 | 64 | 4 | 8 | 8 | 2 |
-
-| Unit | Cells at the layout build | Cells at trial builds |
-|---|---:|---|
-| `kw_extract` | 97,889 | A 50,983, C 37,167 |
-| `kw_instcam` | 118,714 | A 30,140 |
-| `kw_feature` | 138,265 (before its rewrite) | A 89,335, D 41,136, E 24,396 |
-| `kw_binner` | not synthesized | A 78,633, D 24,715 |
-| `kw_node` | 271,391 | A 24,022 |
-| `kw_tree` | not synthesized (503,284 at 32 trees) | A 17,009, B 32,696 |
-
-Going by these figures, build E brings each of the six under 40,000 cells (`kw_binner` was
-measured at build D, which has more feature lanes). It is not in `rtl/kw_pkg.sv` yet. The figures
-at the layout build for `kw_extract`, `kw_instcam`, `kw_feature` and `kw_node` are those of the
-synthesis table. The first three elaborate to the same netlist at both builds. At build E the
-carry-save sum of `kw_tree` and the context select of `kw_node` are far smaller than at the shipped
-size, so their layout would say little about E7 and E8, which rest on the synthesis figures.
+| Unit | Cells at `KW_CFG_PNR` | Cells at `KW_CFG_PNR_REDUCED` |
+|---|---:|---:|
+| `kw_extract` | 97,889 | 36,865 |
+| `kw_instcam` | 118,714 | 30,140 |
+| `kw_feature` | 138,265 (before its rewrite into lanes) | 23,890 |
+| `kw_binner` | not synthesized (1,399,247 at the shipped size) | 19,479 |
+| `kw_node` | 271,391 | 34,222 |
+| `kw_tree` | not synthesized (503,284 at the shipped size) | 17,009 |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
-| CI time | The full-size testbench build is most of the CI time. It was cut from over two hours to about 25 CPU-minutes of gcc by writing the comparator pool and node walk as loops (Verilator had turned each generate scope into flat code), and by building with `-fno-dfg`, `--output-split-cfuncs 3000` and `--output-groups 0`. The runs recorded above were made on a machine shared with layout jobs that swapped it during the 6-core build, so a quiet 8-core figure is not known and may still be over the 30-minute aim. |
-| Layout incomplete | Of the six units that fit, `kw_ctx`, `kw_ingress` and `kw_csr` pass `make pnr`, `kw_msgsplit` misses hold at the fast corner by 23.4 ps on its `beat_t` to `split_t` paths, `kw_state` stalled in hold repair, and `kw_align` was not run. The six units past 40,000 cells need a reduced build that `rtl/kw_pkg.sv` does not have yet, so `make pnr` without `UNIT=` fails on them. |
-| Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement. In the hierarchical netlist the fanout of the slot's context and the bins to the 32 tree instances is unbuffered, so the margin is expected to shrink after placement. The whole path through `kw_node` and `kw_tree` has not been synthesized together. |
+| CI time on 2 cores | The last 2-core figure (4,774 s) comes from a run before `make elab` moved to the shipped size, which costs about a minute more, and on a machine shared with layout jobs. A 2-core run of this commit has not been made. |
+| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align` and `kw_feature` pass. `kw_state` misses hold at the fast corner by 23.4 ps at global route on the write pins of its RAM tiles and was stopped before detailed routing (best figure over two attempts; the first stalled in hold repair at -35.7 ps). `kw_instcam`, `kw_binner` and `kw_tree` were stopped in or before detailed routing when the session ran out of time, and `kw_extract` and `kw_node` were synthesized at the reduced layout build but not laid out. So `make pnr` without `UNIT=` fails. |
+| Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement at the shipped size and +130.0 ps at the reduced layout build (one tree), where its worst path runs from the context id of `slot_i` through a chain of 11 buffers that synthesis put on its fanout, the node configuration select and the bin select to `dirs_o`. So the margin is set inside one tree, and it has not been measured after layout. If it turns negative, `kw_node_tree` can compute the directions of both contexts and select by context at the end, at about twice the node compare logic. |
 | Synthesis of the loop form of `kw_node_tree` | `kw_node_tree` was rewritten from generate scopes into a loop for the simulator after its synthesis run. The loop unrolls into the same per-node logic, but the `kw_node` figures in the synthesis table come from the generate form. `kw_binner_group` went through the same rewrite and was synthesized again in its loop form (the table's figure). |
-| Front-end timing is before placement | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and only the joint `kw_front` run times that wire. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
+| Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,380 to 1,400 ps between the two units. Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
+| Thin hold margins after layout | Every unit that passes `make pnr` ends with 3.8 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic: `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
+| Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit this 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |

@@ -209,7 +209,10 @@ restore the 10 ps margin.
 
 `kw_instcam`, `kw_binner` and `kw_tree` were stopped only because their run time ran out. None of
 them had a negative slack or a global routing overflow when it stopped, and the router violations
-of `kw_instcam` were falling on every pass (9,484, 1,379, 1,082). `kw_extract` and `kw_node` have
+of `kw_instcam` were falling on every pass (9,484, 1,379, 1,082). `kw_binner` and `kw_tree` were
+run again from their global route with the ORFS targets and 4 threads each, and were stopped for
+time again at 70% and 80% of the second pass of detailed routing (3,425 and 1,564 violations, from
+5,911 and 4,873 after the first pass). `kw_extract` and `kw_node` have
 been synthesized at the reduced build but not laid out. The detailed router took up to 10 GB for the 34,000 cells of
 `kw_instcam`, so two such units cannot route side by side on this machine without swapping.
 

@@ -31,6 +31,12 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
      - the 63 nodes and 64 leaves of one tree
    * - ``kw_type_rules``
      - the eight update rules of one type
+   * - ``kw_score_ladder``
+     - a model for ``score_limits`` whose score follows the bin of one feature: thresholds 1 to 31
+       on the descriptor that the feed option ``ladder_desc`` names, trees whose walk ends at the
+       leaf of that bin, and per bin a leaf sum, split at random over the trees, that places the
+       score on one side of one end of the score range, with the bias at the limit or up to 32,767
+       inside it
    * - ``kw_act_table``
      - ``INST_ACT`` thresholds of every instrument, some with sell at or above buy
    * - ``kw_traffic_shape``
@@ -214,6 +220,18 @@ Tests
        limits. Seed 5 makes eight swaps with a fresh model every second swap, so that it draws
        several biases, and seed 7 draws the bias next to the upper limit
      - sat16 and sat22 at both ends
+   * - ``score_limits``
+     - ``INST_ACT`` written during traffic with every pair of buy and sell thresholds drawn from the
+       lowest score, the highest score, one step inside each and an ordinary value, which includes
+       buy equal to sell and sell above buy at both limits. Four ladder models are swapped in turn,
+       the lower end and the upper end with the bias at the limit, then both again with the bias
+       inside. The frames are sent under each model and give every instrument every bin. The test
+       fails unless every instrument with a limit threshold gets decisions at raw scores more than
+       one past each limit, one past it, on it, one inside it and further inside (ten classes), and
+       unless some action differs from the one that the raw score would give. Only a buy threshold
+       at the lowest score can give such an action, because a score saturated at the highest value
+       meets every buy threshold.
+     - buy at the lowest and sell at the highest score, saturated and exact
    * - ``missing_features``
      - disabled features and descriptors, flagged passes
      - default directions

@@ -814,6 +814,73 @@ def gen_saturation(rng):
     return feed, stim
 
 
+SCORE_LOWEST = -(1 << 21)
+SCORE_HIGHEST = (1 << 21) - 1
+LADDER_DESC = 7
+
+
+def gen_score_limits(rng):
+    framing = Framing(hdr_len=rng.randrange(0, 12), type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    # The ladder field is one unsigned byte in one type and a signed big-endian pair in the other
+    feed.types[2] = Layout(0x5A, 3, 1, {3: Desc(4, 4), LADDER_DESC: Desc(9, 1), 1: Desc(12, 4, 0, 1)})
+    feed.types[9] = Layout(0x5B, 3, 12, {3: Desc(4, 8, 1, 0), LADDER_DESC: Desc(18, 2, 1, 1),
+                                         12: Desc(22, 4, 1, 0), 5: Desc(14, 2)})
+    for lay in feed.types.values():
+        assert lanes_ok(lay.descs, lay.key) and lanes_ok(lay.descs, lay.trigger)
+    feed.options["ladder_desc"] = LADDER_DESC
+
+    # Every pair of buy and sell from the limits, one step inside and an ordinary value
+    limits = [SCORE_LOWEST, SCORE_LOWEST + 1, SCORE_HIGHEST - 1, SCORE_HIGHEST, None]
+    pairs = [(buy, sell) for buy in limits for sell in limits]
+    indices = rng.sample(range(256), len(pairs) + 1)
+    carrier = indices.pop()
+    thresholds = {}
+    for index, (buy, sell) in zip(indices, pairs):
+        thresholds[index] = (rng.randrange(-4000, 4000) if buy is None else buy,
+                             rng.randrange(-4000, 4000) if sell is None else sell)
+    for index in indices + [carrier]:
+        feed.insts[index] = rng.randrange(1 << 32)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+
+    # Write the thresholds during a long message of an instrument that keeps its own, each in a
+    # window of three beats, and let the writes settle before the next frame
+    lay = feed.types[2]
+    actions = ["act %d %d %d %d %d" % (4 + 3 * n, 6 + 3 * n, index, buy, sell)
+               for n, (index, (buy, sell)) in enumerate(sorted(thresholds.items()))]
+    msg = build_message(rng, feed, framing, lay, BEAT * (3 * len(actions) + 12), feed.insts[carrier])
+    stim.messages += 1
+    prof.frame(prof.datagram([msg]), gap=8, actions=actions)
+
+    # Every bin of the ladder for every instrument, plus values past both ends of the bins
+    messages = []
+    for index in indices:
+        ladder = list(range(32)) + [rng.randrange(32, 256), -rng.randrange(1, 32769)]
+        for value in ladder:
+            # Only the signed pair of type 9 can carry a value under zero
+            t = 9 if value < 0 else rng.choice(sorted(feed.types))
+            width = 8 * feed.types[t].descs[LADDER_DESC].length
+            messages.append((t, index, value & ((1 << width) - 1)))
+    rng.shuffle(messages)
+    gap = 3000
+    while messages:
+        count = rng.randrange(1, MAX_MSGS + 1)
+        batch = []
+        for t, index, value in messages[:count]:
+            lay = feed.types[t]
+            length = lay.trigger_end + 1 + rng.randrange(0, 24)
+            batch.append(build_message(rng, feed, prof.framing, lay, length, feed.insts[index],
+                                       values={LADDER_DESC: value}))
+            stim.messages += 1
+        messages = messages[count:]
+        prof.frame(prof.datagram(batch), gap=gap)
+        gap = 0
+    return feed, stim
+
+
 def gen_missing_features(rng):
     feed = base_feed(rng, n_types=4, extra=3)
     feed.options["missing"] = 1
@@ -934,6 +1001,7 @@ TESTS = {
     "same_instrument": gen_same_instrument,
     "header_limits": gen_header_limits,
     "saturation": gen_saturation,
+    "score_limits": gen_score_limits,
     "missing_features": gen_missing_features,
     "truncated": gen_truncated,
     "retract": gen_retract,

@@ -534,6 +534,11 @@ package kw_tb_pkg;
     longint accept_edge;
     longint first_edge;
     int unsigned frame_number;
+
+    // Decision inputs, for the limit checks of score_limits
+    int raw_score;
+    int buy;
+    int sell;
   endclass
 
   // Transaction-level reference model
@@ -905,6 +910,7 @@ package kw_tb_pkg;
       int buy;
       int sell;
       int score;
+      int raw_score;
       bit discard;
       kw_expect r;
 
@@ -1003,6 +1009,7 @@ package kw_tb_pkg;
         end
         score += c.leaf[tr][n-TreeNodes];
       end
+      raw_score = score;
       cover_score(score > (1 << 21) - 1 ? 1 : score < -(1 << 21) ? -1 : 0);
       if (score > (1 << 21) - 1) score = (1 << 21) - 1;
       if (score < -(1 << 21)) score = -(1 << 21);
@@ -1034,6 +1041,9 @@ package kw_tb_pkg;
       r.outcome_edge = outcome_edge;
       r.due = outcome_edge + Latency;
       r.frame_number = fr.number;
+      r.raw_score = raw_score;
+      r.buy = buy;
+      r.sell = sell;
       if (trig_ok) begin
         bit [1:0] action = (score >= buy) ? ACTION_BUY : (score <= sell) ? ACTION_SELL : ACTION_PASS;
         r.rec = {fr.data.timestamp, 29'(s), 22'(score), 8'(inst), action, 1'(ctx), KIND_DECISION};

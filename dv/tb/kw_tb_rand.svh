@@ -490,3 +490,117 @@
       end
     endfunction
   endclass
+
+  // Model whose score follows the bin of one feature, so that a field value picks the score. Its
+  // rungs step across one end of the score range (side -1 the lowest score, +1 the highest), from
+  // the deepest saturation that the leaves can reach to scores well inside the range.
+  class kw_score_ladder;
+    kw_feed feed;
+    kw_rng rng;
+    int side;
+    bit pinned;
+    int unsigned feature;
+    int unsigned pool_start;
+    int raw[Leaves];
+    int raw_lowest;
+    int raw_highest;
+
+    // Distance of the bias from the limit, 0 when pinned
+    rand int unsigned inset;
+
+    constraint c_inset {
+      inset <= 32767;
+      pinned -> inset == 0;
+    }
+
+    localparam int ScoreLowest = -(1 << 21);
+    localparam int ScoreHighest = (1 << 21) - 1;
+    localparam int LeafLowest = -32768;
+    localparam int LeafHighest = 32767;
+    localparam int unsigned Rungs = Cfg.thresholds + 1;
+    localparam int ReachLowest = LeafLowest * int'(Cfg.trees);
+    localparam int ReachHighest = LeafHighest * int'(Cfg.trees);
+
+    function new(kw_feed feed, kw_rng rng);
+      this.feed = feed;
+      this.rng = rng;
+    endfunction
+
+    function int bias();
+      return side < 0 ? ScoreLowest + int'(inset) : ScoreHighest - int'(inset);
+    endfunction
+
+    // Leaf sum that puts the raw score past the limit by beyond (negative: inside), clamped to reach
+    function int leaf_sum(int beyond);
+      int sum = side < 0 ? -beyond - int'(inset) : beyond + int'(inset);
+      if (sum < ReachLowest) sum = ReachLowest;
+      if (sum > ReachHighest) sum = ReachHighest;
+      return sum;
+    endfunction
+
+    function void draw(kw_image img);
+      kw_ensemble types = new(feed, rng);
+      int unsigned desc = feed.option("ladder_desc", 0);
+      int sums[$];
+      for (int w = 0; w < ImageWords; w++) img.set(w, 0);
+      this.srandom(rng.seed());
+      rand_check(this.randomize(), "kw_score_ladder");
+      types.draw_types(img);
+
+      // Place one feature on the ladder descriptor, thresholds 1 to Rungs - 1, so bin = clamp(v)
+      feature = rng.below(Features);
+      pool_start = rng.below(Cfg.comparators - Rungs + 2);
+      img.set(ImageFeatureBase + 2 * feature, {1'b1, 1'b0, 3'd0, 3'd0, 4'd0, 4'(desc), 12'd0, 4'd0});
+      img.set(ImageFeatureBase + 2 * feature + 1, 32'd0);
+      for (int r = 0; r + 1 < Rungs; r++)
+        img.set(ImagePoolBase + pool_start + r, {1'b1, 2'd0, 5'(feature), 3'd0, 5'(r), 16'(r + 1)});
+      img.set(ImageBiasAddr, 32'(bias()));
+
+      // Choose the rungs and shuffle them over the bins
+      sums.push_back(side < 0 ? ReachLowest : ReachHighest);
+      sums.push_back(side < 0 ? ReachHighest : ReachLowest);
+      for (int beyond = 4; beyond >= -4; beyond--) sums.push_back(leaf_sum(beyond));
+      sums.push_back(leaf_sum(32768));
+      sums.push_back(leaf_sum(-32768));
+      while (sums.size() < Rungs) sums.push_back(rng.range(ReachLowest, ReachHighest));
+      for (int i = Rungs - 1; i > 0; i--) begin
+        int unsigned j = rng.below(i + 1);
+        int held = sums[i];
+        sums[i] = sums[j];
+        sums[j] = held;
+      end
+
+      // Walk every tree to leaf = bin, and split each rung's sum over the trees
+      for (int t = 0; t < Cfg.trees; t++) begin
+        for (int n = 0; n < TreeNodes; n++) begin
+          int unsigned depth = $clog2(n + 2) - 1;
+          int unsigned position = n + 1 - (1 << depth);
+          int unsigned split = (position << (Cfg.depth - depth)) + (1 << (Cfg.depth - depth - 1));
+          int unsigned rank = split - 1 > 31 ? 31 : split - 1;
+          img.set(ImageNodeBase + ImageNodeStride * t + n, {15'd0, 1'b0, 3'd0, 5'(rank), 3'd0, 5'(feature)});
+        end
+      end
+      for (int l = 0; l < Leaves; l++) begin
+        int rest = l < Rungs ? sums[l] : 0;
+        for (int t = 0; t < Cfg.trees; t++) begin
+          int after = int'(Cfg.trees) - 1 - t;
+          int low = rest - LeafHighest * after;
+          int high = rest + (-LeafLowest) * after;
+          int leaf;
+          if (low < LeafLowest) low = LeafLowest;
+          if (high > LeafHighest) high = LeafHighest;
+          leaf = l < Rungs ? rng.range(low, high) : rng.range(LeafLowest, LeafHighest);
+          rest -= leaf;
+          img.set(ImageLeafBase + ImageLeafStride * t + l, 32'(leaf));
+        end
+        raw[l] = l < Rungs ? bias() + sums[l] : 0;
+      end
+      raw_lowest = raw[0];
+      raw_highest = raw[0];
+      for (int l = 1; l < Rungs; l++) begin
+        if (raw[l] < raw_lowest) raw_lowest = raw[l];
+        if (raw[l] > raw_highest) raw_highest = raw[l];
+      end
+      types.check_pool(img);
+    endfunction
+  endclass

@@ -1109,6 +1109,110 @@ module tb_top;
 `include "tb_reset_tests.svh"
 `include "tb_axil_tests.svh"
 
+  // Ladder model for one end of the score range
+  function automatic kw_image new_ladder(string name, int side, bit pinned);
+    kw_image img = new(name);
+    kw_score_ladder ladder = new(feed, model_rng);
+    ladder.side = side;
+    ladder.pinned = pinned;
+    ladder.draw(img);
+    $display("[tb] %s: bias %0d, feature %0d at pool entry %0d, raw scores %0d to %0d", name, ladder.bias(),
+             ladder.feature, ladder.pool_start, ladder.raw_lowest, ladder.raw_highest);
+    return img;
+  endfunction
+
+  localparam int ScoreLowest = -(1 << 21);
+  localparam int ScoreHighest = (1 << 21) - 1;
+  localparam int ScoreClasses = 10;
+
+  function automatic string score_class_name(int cls);
+    case (cls)
+      0: return "below lowest - 1";
+      1: return "lowest - 1";
+      2: return "lowest";
+      3: return "lowest + 1";
+      4: return "low half";
+      5: return "high half";
+      6: return "highest - 1";
+      7: return "highest";
+      8: return "highest + 1";
+      default: return "above highest + 1";
+    endcase
+  endfunction
+
+  function automatic bit limit_threshold(int threshold);
+    return threshold inside {ScoreLowest, ScoreLowest + 1, ScoreHighest - 1, ScoreHighest};
+  endfunction
+
+  // Raw score before saturation, by its place against the two limits
+  function automatic int score_class(int raw);
+    if (raw < ScoreLowest - 1) return 0;
+    if (raw <= ScoreLowest + 1) return raw - ScoreLowest + 2;
+    if (raw < 0) return 4;
+    if (raw < ScoreHighest - 1) return 5;
+    if (raw <= ScoreHighest + 1) return raw - ScoreHighest + 7;
+    return 9;
+  endfunction
+
+  // Every instrument with a threshold at or next to a limit must see every score class
+  task automatic check_limit_reach();
+    int unsigned seen[int][ScoreClasses];
+    int unsigned actions[ScoreClasses][3];
+    int unsigned checked = 0;
+    int unsigned decided_by_saturation = 0;
+    foreach (model.expected[i]) begin
+      kw_expect r = model.expected[i];
+      int unsigned inst = r.rec[12:5];
+      int cls;
+      if (r.rec[1:0] != KIND_DECISION || !(limit_threshold(r.buy) || limit_threshold(r.sell))) continue;
+      cls = score_class(r.raw_score);
+      if ((r.raw_score >= r.buy ? ACTION_BUY : r.raw_score <= r.sell ? ACTION_SELL : ACTION_PASS) != r.rec[4:3])
+        decided_by_saturation++;
+      if (!seen.exists(inst)) for (int c = 0; c < ScoreClasses; c++) seen[inst][c] = 0;
+      seen[inst][cls]++;
+      if (r.rec[4:3] < 3) actions[cls][r.rec[4:3]]++;
+      checked++;
+    end
+    if (seen.size() == 0) board.error("score limits: no decision of an instrument with a limit threshold");
+    // Only a buy threshold at the lowest score lets the raw score give another action
+    if (decided_by_saturation == 0) board.error("score limits: no decision whose action depends on saturation");
+    foreach (seen[inst])
+      for (int c = 0; c < ScoreClasses; c++)
+        if (seen[inst][c] == 0)
+          board.error($sformatf("score limits: instrument %0d has no decision at score %s", inst,
+                                score_class_name(c)));
+    for (int c = 0; c < ScoreClasses; c++)
+      $display("[tb] score %s: %0d pass, %0d buy, %0d sell", score_class_name(c), actions[c][ACTION_PASS],
+               actions[c][ACTION_BUY], actions[c][ACTION_SELL]);
+    $display("[tb] score limits: %0d decisions over %0d instruments with a limit threshold, %0d decided by saturation",
+             checked, seen.size(), decided_by_saturation);
+    if (board.errors.size() > 0) fail(board.errors[0]);
+  endtask
+
+  // Thresholds at the score limits: each ladder model in turn, every frame under each
+  task automatic test_score_limits();
+    int sides[4] = '{-1, 1, -1, 1};
+    program_globals(feed.global_cfg);
+    program_tables();
+    foreach (sides[p]) begin
+      kw_image img = new_ladder($sformatf("ladder%0d", p), sides[p], p < 2);
+      while (!stream.idle()) @(posedge clk);
+      swap_to(img);
+      traffic_done = 0;
+      fork
+        begin
+          feed_frames();
+          traffic_done = 1;
+        end
+        run_actions();
+      join
+      $display("[tb] ladder%0d done: %0d frames sent", p, stream.sent.size());
+    end
+    drain();
+    check_all("score limits");
+    check_limit_reach();
+  endtask
+
   // Model self-check against known values
   task automatic test_model_selfcheck();
     byte unsigned text[$];
@@ -1214,7 +1318,8 @@ module tb_top;
       "reset_first_cycle",
       "reset_pulse",
       "axil_handshake",
-      "arm_pool": return 1;
+      "arm_pool",
+      "score_limits": return 1;
       default: return 0;
     endcase
   endfunction
@@ -1348,6 +1453,14 @@ module tb_top;
     wait (dispatch);
     if (test_name == "arm_pool") begin
       test_arm_pool();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "score_limits") begin
+      test_score_limits();
       finish_test();
     end
   end

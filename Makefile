@@ -201,15 +201,17 @@ synth-unit:
 	@$(PYTHON) scripts/synth_table.py --syn-dir $(SYN_DIR) $(UNIT)
 
 # Layout of each unit (or one with UNIT=) at the layout build, with NUM_CORES router and placer
-# threads. Every unit is run, and the target fails if any of them does.
+# threads. Every unit is run, and the target fails if any of them does. PNR_RESUME=1 continues a
+# stopped layout after its last finished stage.
 NUM_CORES ?= $(NPROC)
+PNR_RESUME ?= 0
 # Units past 40,000 cells at KW_CFG_PNR are laid out at the reduced layout build
 PNR_REDUCED_UNITS := kw_extract kw_instcam kw_feature kw_binner kw_node kw_tree
 
 pnr:
 	@failed=""; \
 	for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
-		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) scripts/orfs.sh pnr $$unit \
+		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) KW_PNR_RESUME=$(PNR_RESUME) scripts/orfs.sh pnr $$unit \
 			$$(if [[ " $(PNR_REDUCED_UNITS) " == *" $$unit "* ]]; then echo KW_CFG_PNR_REDUCED; else echo KW_CFG_PNR; fi) \
 			$(PNR_DIR)/$$unit) || \
 			failed="$$failed $$unit"; \

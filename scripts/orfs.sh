@@ -106,14 +106,20 @@ say "synthesized in $(($(date +%s) - start)) s, timing report in $work/timing.rp
 if [[ $mode == pnr ]]; then
   layout_start=$(date +%s)
 
-  # Start from the floorplan, because ORFS does not see a changed layout setting
-  orfs clean_floorplan clean_place clean_cts clean_route clean_finish \
-    >"$work/orfs_clean.log" 2>&1 || {
-    say "FAILED to clear the last layout, log in $work/orfs_clean.log"
-    exit 1
-  }
+  # Start from the floorplan, because ORFS does not see a changed layout setting. A resumed run
+  # keeps the stages that ORFS finished, which is only sound when no layout setting has changed.
+  if [[ ${KW_PNR_RESUME:-0} == 1 ]]; then
+    say "resuming the layout of $design after its last finished stage"
+  else
+    orfs clean_floorplan clean_place clean_cts clean_route clean_finish \
+      >"$work/orfs_clean.log" 2>&1 || {
+      say "FAILED to clear the last layout, log in $work/orfs_clean.log"
+      exit 1
+    }
+    : >"$work/orfs_pnr.log"
+  fi
   say "ORFS layout of $design with $cores threads, log in $work/orfs_pnr.log"
-  orfs finish >"$work/orfs_pnr.log" 2>&1 || {
+  orfs finish >>"$work/orfs_pnr.log" 2>&1 || {
     tail -20 "$work/orfs_pnr.log"
     say "FAILED in ORFS layout"
     exit 1

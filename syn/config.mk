@@ -59,3 +59,5 @@ KW_HOLD_MARGIN_kw_state = 0
 export HOLD_SLACK_MARGIN ?= $(or $(KW_HOLD_MARGIN_$(KW_UNIT)),10)
 export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
+export POST_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/post_grt.tcl
+export KW_POST_GRT_HOLD_MARGIN ?= 10

@@ -4,8 +4,7 @@ Kawau-GBDT design
 Kawau-GBDT is one synchronous pipeline on ``clk``. A 128-bit beat can enter on every cycle and every
 unit takes one beat per cycle, so nothing stalls the market-data stream. Only ``m_log`` and the
 AXI4-Lite slave are flow-controlled. ``kw_reset_sync`` releases the internal reset synchronously.
-The ports and registers are specified in ``interface.rst``. This page describes the units, what
-passes between them and when.
+The ports and registers are specified in ``interface.rst``.
 
 Units
 -----
@@ -126,7 +125,12 @@ edge, what is registered for that beat's slot and which struct carries it.
 
 ``kw_extract`` gathers the key from the window in the cycle before E2 and registers it zero-filled
 above its length in ``keyq_t``. ``kw_instcam`` then has the whole cycle from E2 for the compare with
-256 entries, the lowest-index encoder and the state RAM address.
+256 entries, the lowest-index encoder and the state RAM address. This is the bitmapped CAM
+described in section 3.3, 主要贡献 (main contributions), of chapter 3,
+案例分析之二：可重构计算在数据挖掘中的应用 (case study 2, reconfigurable computing in data mining), in
+the reading report 高性能处理器体系结构-可重构计算专题-读书报告 (high-performance processor
+architecture, reconfigurable computing topic). Every entry compares the key at once, and the match
+vector is encoded into the instrument index.
 
 Four paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
 encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
@@ -230,6 +234,9 @@ outcome slot is never after the last slot. Slots of one message are consecutive,
 have slots without a valid bit between them when no byte of it reaches byte 0 of a beat, which never
 happens for an accepted message after its first slot.
 
+``frame_t`` carries the frame status from ``kw_ingress`` to ``kw_align``, and its ``tag`` is valid on
+every beat with ``start`` or ``finish`` set.
+
 Lanes
 -----
 
@@ -261,12 +268,19 @@ Contexts
 --------
 
 Every model store has two copies indexed by context id, and each stage reads the copy named by the
-slot it is working on. The shadow write bus (``shw_t``) carries an image word address, the copy and
-the data. The readback bus (``rbq_t``) asks for four aligned words of one copy, and every contexted
-unit answers on its own ``rbd_t`` one cycle later with its words, or zero for addresses it does not
-own. Word address + j of the request is returned in bits 32j+31:32j of
-``rbd_t``, and address bits 1 and 0 of ``rbq_t`` are ignored. ``frame_t.tag`` is valid on every beat
-with ``start`` or ``finish`` set. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
+slot it is working on. The two copies are the multi-context reconfiguration of section 1.2.3,
+按照重构方式分类 (classification by reconfiguration method), of chapter 1, 可重构计算概述
+(overview of reconfigurable computing), in the same reading report. The context id that travels
+with every slot, and the swap token on the first message of the new context, follow the pipeline
+reconfiguration of that section, in which the configuration moves down the pipeline stage by stage
+ahead of the data that uses it. Both copies are already loaded here, so only the context select
+travels, and each stage switches when the first slot of the new context reaches it.
+
+The shadow write bus (``shw_t``) carries an image word address, the copy and the data. The readback
+bus (``rbq_t``) asks for four aligned words of one copy, and every contexted unit answers on its own
+``rbd_t`` one cycle later with its words, or zero for addresses it does not own. Word address + j
+of the request is returned in bits 32j+31:32j of ``rbd_t``, and address bits 1 and 0 of ``rbq_t``
+are ignored. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
 
 ``kw_msgsplit`` samples ``ctxs_t`` when it accepts a message and reports every acceptance to
 ``kw_ctx`` (``acc_t``). ``acc_t.next_sequence`` is valid in every cycle and holds the sequence number
@@ -358,11 +372,8 @@ registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the recor
 register.
 
 The table gives the worst setup slack of each stage from ``make synth-unit`` (slow corner, 2.78 ns,
-before placement). ``kw_node`` was synthesized at the layout build (8 trees) with ``scripts/orfs.sh``,
-the script behind that target, because its full-size synthesis has not been run. Every node has the
-same logic at any size, but the slot's context id drives every node's copy mux, and its buffering
-grows with the node count. At the layout build the context id reaches the nodes through ten
-buffers, so expect less slack at the shipped size.
+before placement). The ``kw_node`` figure comes from the generate form of ``kw_node_tree``, which
+has since been rewritten as a loop with the same per-node logic.
 
 .. list-table::
    :header-rows: 1
@@ -370,9 +381,9 @@ buffers, so expect less slack at the shipped size.
    * - Unit and build
      - Stage
      - Worst slack
-   * - ``kw_node``, layout build
+   * - ``kw_node``, shipped
      - E6 to the ``dirs_o`` budget (half a period)
-     - 91.3 ps
+     - 128.0 ps
    * - ``kw_tree``, shipped
      - ``dirs_i`` to the E7 leaf registers
      - 858.0 ps

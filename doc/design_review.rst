@@ -153,5 +153,5 @@ its severity, the fix now in the design and the test or run that covers it. Test
        this holds to a bound only.
      - ``retract``, ``random``, proof ``link`` of ``make formal`` (bounded, depth 26)
 
-The budget reviewer estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the
-2.78 ns period. These stages are synthesized and timed per unit (``make synth-unit``).
+The review estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the 2.78 ns
+period. These stages are synthesized and timed per unit (``make synth-unit``).

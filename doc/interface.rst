@@ -476,8 +476,9 @@ below, in address order. Bits not listed read as 0 and ignore writes, and words 
      - signed leaf [15:0]
 
 The image is words 0 to 6143 (0x17FF). In a build with fewer trees or comparators the missing
-entries read as 0 and ignore writes, and the image keeps its size. The threshold runs of the
-requirements' notation map to the pool as ``THR[f][k] = POOL[b + k]`` for the run's first entry b.
+entries read as 0 and ignore writes, and the image keeps its size. In firmware notation the
+threshold of rank k of feature f, ``THR[f][k]``, is ``POOL[b + k]``, where b is the first entry of
+the feature's run.
 
 Loading and swapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -852,7 +853,7 @@ Requests that meet
      - as given in `Live tables`_; inside the stated windows the order is free, but a lookup
        always sees one whole entry, old or new
    * - two commits to one entry during one message
-     - the message's state update is discarded, whatever the generation of the keys
+     - the message's state update is discarded
    * - counter read and an increment in the same cycle
      - the read returns the value before the increment
    * - shadow write and ``CTX_ARM``

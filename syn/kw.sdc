@@ -79,12 +79,10 @@ kw_budget score_i* in [expr {$clock_period - 900}]
 
 # The payload end of kw_ingress is decoded from its capture flops in the capture cycle and drives
 # the acceptance and slot logic of kw_msgsplit. Before placement kw_ingress needs about 820 ps for
-# it and kw_msgsplit about 570 ps after it, so the period is split 1,400 to 1,380. In the routed
-# layouts at the slow corner the two sides take about 1,020 ps and 830 ps, with port buffers, and
-# keep 332 ps and 485 ps of slack. Every other field of the beat leaves a register, through at most
-# the gate with the beat's valid, and so does every field of the message map except the current
-# beat, which passes through kw_msgsplit without logic. beat_t and split_t therefore keep the
-# registered boundary.
+# it and kw_msgsplit about 570 ps after it, so the period is split 1,400 to 1,380. Every other field
+# of the beat leaves a register, through at most the gate with the beat's valid, and so does every
+# field of the message map except the current beat, which passes through kw_msgsplit without logic.
+# beat_t and split_t therefore keep the registered boundary.
 kw_budget beat_end_o* out 1380
 kw_budget beat_end_i* in 1400
 

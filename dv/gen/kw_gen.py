@@ -1,38 +1,5 @@
 #!/usr/bin/env python3
-"""Kawau-GBDT stimulus generator.
-
-Usage: kw_gen.py --test NAME --seed N --out DIR [--size N] [+PLUSARGS]
-
-Plusargs of the test list may be passed along; +SIZE=n sets the size of rate (beats) and
-latency_soak (messages), and the others are ignored.
-
-Writes DIR/feed.txt and DIR/frames.txt. Both are line oriented, fields are separated by blanks,
-numbers are decimal unless written with 0x, and lines starting with # are comments.
-
-feed.txt
-  framing HDR_LEN LEN_OFFSET LEN_WIDE LEN_BIG_ENDIAN LEN_ADJUST TYPE_OFFSET
-  filter K ENABLE PORT_ENABLE GROUP_ENABLE PORT GROUP
-  type T CODE KEY TRIGGER
-  desc T D OFFSET LENGTH BIG_ENDIAN SIGNED
-  inst INDEX KEY
-  option NAME VALUE
-
-  Types and descriptors not listed are disabled. An option shapes the ensemble or the traffic that
-  the testbench draws (for example which descriptors features may use, whether features use state
-  words, or idle_max, the longest idle gap it may put between frames, 0 for back to back).
-
-frames.txt
-  frame GAP FCS TIMESTAMP HEXBYTES
-  framing HDR_LEN LEN_OFFSET LEN_WIDE LEN_BIG_ENDIAN LEN_ADJUST TYPE_OFFSET
-  cam FIRST LAST INDEX KEY VALID CLEAR
-  act FIRST LAST INDEX BUY SELL
-
-  GAP is the least number of idle cycles before the frame's first beat; the testbench draws the
-  actual gap. A framing line is applied while the line is idle, before the next frame. A cam or act
-  line belongs to the next frame line and is issued on AXI4-Lite when that frame's beat B (counted
-  from 0) is transferred. The testbench draws B from FIRST to LAST, and the writes of one frame in
-  their order.
-"""
+"""Stimulus generator"""
 
 import argparse
 import os

@@ -67,10 +67,13 @@ proc kw_budget {pattern direction delay} {
 kw_budget ram_read_o* out 900
 kw_budget ram_read_i* in [expr {$clock_period - 900}]
 
-# The node bank next state in kw_node drives the path logic of kw_tree, which still has to select
-# a leaf from 64 through six levels, so the period is split evenly.
-kw_budget dirs_o* out [expr {$clock_period / 2}]
-kw_budget dirs_i* in [expr {$clock_period / 2}]
+# The node bank next state in kw_node drives the path logic of kw_tree. The worst path of kw_node
+# starts at the context id of slot_i, which arrives after the registered port delay and fans out to
+# the configuration select of every node, so after clock tree synthesis at the reduced layout build
+# kw_node needs about 1,380 ps from the clock edge to dirs_o. kw_tree needs about 480 ps from dirs_i
+# to its leaf registers before placement at the shipped size. The period is split 1,780 to 1,000.
+kw_budget dirs_o* out 1000
+kw_budget dirs_i* in 1780
 
 # The final add and compare of kw_tree drive the record mux and port register of kw_align, which
 # needs 900 ps.

@@ -2,6 +2,9 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+# Check against the constraints of the repository, which a resumed layout may predate
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
 set failed {}

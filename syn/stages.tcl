@@ -21,7 +21,7 @@ set kw_stage_map {
                  live_q* tag_q* start_q* payload_ends_q* end_count_q*} {beat_o*}
   E1 kw_msgsplit {*} {split_o*}
   E1 kw_extract {*entry* u_table.*held_*} {}
-  E2 kw_extract {slot_o* key_o* select_o* gather_q*} {}
+  E2 kw_extract {slot_o* key_o* select_o* gather_q* count_o*} {}
   E3 kw_extract {field_o*} {slot_o* key_o* select_o*}
   E3 kw_instcam {slot_o*} {}
   E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
@@ -53,7 +53,7 @@ set kw_stage_map {
   E1 kw_front {u_ingress.index_q* u_ingress.header_ok_q* u_ingress.checksum_q* u_ingress.start_q*
                u_ingress.payload_ends_q* u_ingress.end_count_q* u_ingress.payload_end_q*
                u_ingress.live_q* u_msgsplit.* u_extract.*entry* u_extract.u_table.*held_*} {}
-  E2 kw_front {slot_extract* key_request* lane_select* u_extract.gather_q*} {}
+  E2 kw_front {slot_extract* key_request* lane_select* u_extract.gather_q* count_extract*} {}
   E3 kw_front {field_lanes*} {slot_extract* key_request* lane_select*}
   E4 kw_front {} {field_lanes*}
 }

@@ -39,14 +39,14 @@ Software includes [sw/kw_regs.h](sw/kw_regs.h).
 ## Using it
 
 You need Verilator 5.052, z3 (the solver behind the testbench's `randomize()`), slang, Yosys with
-`read_slang`, Python 3 with scapy and GNU make. `make mutants` also needs eqy, and with `MUTANT=`
+`read_slang`, SymbiYosys with yices (`make formal`), Python 3 with scapy and GNU make. `make mutants` also needs eqy, and with `MUTANT=`
 ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `test`, `formal` and `coverage-ci`, as CI runs them |
+| `make ci` | `lint`, `elab`, `test`, `formal`, `coverage-ci` and `mutants`, as CI runs them |
 | `make lint` | Verilator `-Wall` and slang on the shipped, layout and proof builds |
-| `make elab` | Yosys elaboration of the shipped build, failing on latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the shipped build, failing on latches, loops inside a module, undriven and multiply driven nets (a loop across units is left to Verilator lint) |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
 | `make formal` | SymbiYosys proofs of fixed latency, context atomicity and ordering at `KW_CFG_FORMAL` |
@@ -55,10 +55,10 @@ ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 | `make coverage-select` | `make coverage`, then a new `dv/coverage/ci_tests.txt` chosen from its per-test data |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` in one guarded build at `KW_CFG_SMALL`, each row's test run with `+MUTANT=<id>` |
 | `make mutants MUTANT=<id>` | one row (or several) on its own copy of the sources at `KW_CFG_SMALL` |
-| `make targets` | the four targets at their full figures on the shipped build (not in CI) |
+| `make targets` | the four targets at their full figures, and `random` seed 4, on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
 | `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at the layout builds (not in CI) |
-| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` and `random` seed 1 tests on its netlist in Verilator, and a reset of the netlist from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI, needs about 8 GB free) |
+| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, the `smoke` and `random` seed 1 tests on its netlist in Verilator, and a reset of the netlist from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI, needs about 14 GB free, because the Icarus build of about 6 GB runs beside the flattening of about 7 GB) |
 
 `SIM_BUILD=<build>` builds the top-level testbench at another build of the configuration struct, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
@@ -139,7 +139,7 @@ Per stage edge, the slack of the paths that end there:
 | Edge | Worst setup slack (ps) | Unit and path |
 |---|---:|---|
 | E1 | +1,089.9 | `kw_front`, type entry registers of `kw_extract` (`kw_extract` alone +775.8) |
-| E2 | +1,310.2 | `kw_front`, gather registers of `kw_extract` (`kw_extract` alone: field overflow count +682.7, lane selects +979.1) |
+| E2 | +1,053.5 | `kw_front`, field overflow count of `kw_extract` (`kw_extract` alone: field overflow count +682.7, lane selects +979.1) |
 | E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
 | E4 | +1,266 | `kw_feature`, field minus offset |
 | E5 | +1,177 | `kw_feature`, feature values (`kw_binner` lane selects +1,624) |
@@ -252,8 +252,8 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Thin hold margins after layout | Every unit that passes `make pnr` ends with 3.8 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic: `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
 | Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit this 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
-| Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. The heavy tests run 21% to 32% longer than before, waiting for z3. |
+| Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |
 | `kw_ctx` in-flight counter | Its 8-bit count of a context's messages in flight does not saturate. The proof `context` assumes fewer than 255 messages in flight, which the pipeline depth and the 8 messages per datagram keep far away. |
 | Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Coverage is measured at `KW_CFG_SMALL`, so the tree and comparator instances beyond its 2 trees and 64 comparators are not measured. |
-| Action thresholds at the score limits | No test sets a buy threshold at the lowest score or a sell threshold at the highest together with a saturated score. The folded threshold compare in `kw_tree` is checked there by its assertion only. |
+| Sell threshold at the highest score | `score_limits` sets buy thresholds at the lowest score and sell thresholds at the highest, with scores saturated at both ends and on and next to each limit. A score at the highest value meets every buy threshold, so buy wins and a sell threshold there can never change an action. A fault in the sell half of the folded threshold compare of `kw_tree` for that case alone would not show at the ports, and only its assertion checks it. |

@@ -16,6 +16,7 @@ from run_tests import GENERATOR, TEST_LIST, last_failure, read_test_list, run_lo
 
 TARGET = 90.0
 CI_LIST = Path("dv/coverage/ci_tests.txt")
+COVER_SOURCE = Path("dv/tb/kw_cover_pkg.sv")
 
 
 def say(text):
@@ -184,7 +185,12 @@ def is_excluded(point, kind, rules, cache):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else None
+
+
+def share(hit, total):
+    value = percent(hit, total)
+    return f"{hit:5d}/{total:<5d} " + ("   n/a " if value is None else f"{value:6.1f}%")
 
 
 def report(points, rules, rtl_glob, out):
@@ -216,10 +222,8 @@ def report(points, rules, rtl_glob, out):
         lines_all = len(entry["lines"])
         branch_hit, branch_all = entry["branches"]
         total = [total[0] + lines_hit, total[1] + lines_all, total[2] + branch_hit, total[3] + branch_all]
-        rows.append(f"{name:40s} {lines_hit:5d}/{lines_all:<5d} {percent(lines_hit, lines_all):6.1f}%"
-                    f"   {branch_hit:5d}/{branch_all:<5d} {percent(branch_hit, branch_all):6.1f}%")
-    rows.append(f"{'total':40s} {total[0]:5d}/{total[1]:<5d} {percent(total[0], total[1]):6.1f}%"
-                f"   {total[2]:5d}/{total[3]:<5d} {percent(total[2], total[3]):6.1f}%")
+        rows.append(f"{name:40s} {share(lines_hit, lines_all)}   {share(branch_hit, branch_all)}")
+    rows.append(f"{'total':40s} {share(total[0], total[1])}   {share(total[2], total[3])}")
     (out / "uncovered.txt").write_text(
         "\n".join(item for name in sorted(files) for item in files[name]["uncovered"]) + "\n")
     return rows, total, excluded
@@ -234,6 +238,79 @@ def user_bins(points):
         group = point.get("page", "?").split("/", 1)[-1].replace("__vlAnonCG_", "")
         name = name.replace("__vlAnonCG_", "")
         groups.setdefault(group, []).append((name, point["count"]))
+    return groups
+
+
+def statements(text):
+    """Split at semicolons and at closing braces outside any brace."""
+    parts = []
+    depth = 0
+    current = ""
+    for char in text:
+        current += char
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+            if depth < 0:
+                raise ValueError(f"unbalanced brace in '{current.strip()[:60]}'")
+        if depth == 0 and char in ";}":
+            parts.append(current.strip().rstrip(";").strip())
+            current = ""
+    if current.strip() or depth:
+        raise ValueError(f"unfinished statement '{current.strip()[:60]}'")
+    return [part for part in parts if part]
+
+
+def bin_count(values):
+    """Values of an array bin, which Verilator numbers from 0 whatever their values."""
+    count = 0
+    for value in (item.strip() for item in values.split(",")):
+        single = re.fullmatch(r"-?\d+", value)
+        span = re.fullmatch(r"\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]", value)
+        if single:
+            count += 1
+        elif span and int(span.group(2)) >= int(span.group(1)):
+            count += int(span.group(2)) - int(span.group(1)) + 1
+        else:
+            raise ValueError(f"array bin value '{value}' is not a number or a bounded range")
+    return count
+
+
+def declared_bins(path):
+    """Bins of every covergroup in the testbench source, as group name to a set of 'item.bin' names."""
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    groups = {}
+    for match in re.finditer(r"\bcovergroup\s+(\w+)[^;]*;(.*?)\bendgroup\b", text, re.S):
+        group, body = match.groups()
+        items = {}
+        for statement in statements(body):
+            point = re.fullmatch(r"(\w+)\s*:\s*coverpoint\s+[^{]+\{(.*)\}", statement, re.S)
+            cross = re.fullmatch(r"(\w+)\s*:\s*cross\s+(\w+(?:\s*,\s*\w+)+)", statement, re.S)
+            if point:
+                names = []
+                for item in statements(point.group(2)):
+                    declared = re.fullmatch(r"bins\s+(\w+)\s*(\[\s*\])?\s*=\s*\{(.*)\}", item, re.S)
+                    if not declared:
+                        raise ValueError(f"{path}: {group}.{point.group(1)}: unparsed bin '{item[:60]}'")
+                    name, array, values = declared.groups()
+                    names += [f"{name}[{index}]" for index in range(bin_count(values))] if array else [name]
+                items[point.group(1)] = names
+            elif cross:
+                names = [""]
+                for member in (name.strip() for name in cross.group(2).split(",")):
+                    if member not in items:
+                        raise ValueError(f"{path}: {group}.{cross.group(1)} crosses unknown {member}")
+                    names = [f"{done}_x_{name}" if done else name for done in names for name in items[member]]
+                items[cross.group(1)] = names
+            else:
+                raise ValueError(f"{path}: {group}: unparsed statement '{' '.join(statement.split())[:60]}'")
+        if group in groups or not items:
+            raise ValueError(f"{path}: covergroup {group} is repeated or has no coverpoint")
+        groups[group] = {f"{item}.{name}" for item, names in items.items() for name in names}
+    if not groups:
+        raise ValueError(f"{path}: no covergroup found")
     return groups
 
 
@@ -319,8 +396,8 @@ def select(tests, runs, sim_bin, rules, rtl_glob, out):
     lines = [
         "# Coverage tests for CI",
         f"# Written by scripts/coverage.py --select-into from a run of every test of {TEST_LIST}.",
-        f"# These tests reach the {len(goal)} coverage points (line blocks, branches and bins) that the whole",
-        "# list reached.",
+        f"# These tests reached the {len(goal)} coverage points (line blocks, branches and bins) that the whole",
+        "# list reached in the run they were chosen from.",
         "# name seed known_issue [plusargs]",
     ]
     for label in sorted(chosen, key=lambda label: -seconds[label]):
@@ -352,6 +429,8 @@ def main():
     parser.add_argument("--report-only", action="store_true", help="report the merged data of the last run")
     parser.add_argument("--select-into", type=Path,
                         help="after a run of the whole list, write the tests that reach the same points")
+    parser.add_argument("--covergroups", type=Path, default=COVER_SOURCE,
+                        help="testbench source whose covergroups and bins the data must hold")
     parser.add_argument("--ci-list", type=Path, default=CI_LIST,
                         help="after a run of the whole list, check that these tests reach the same points")
     args = parser.parse_args()
@@ -359,7 +438,7 @@ def main():
     failures = []
 
     # Refuse to run without its inputs
-    for path in (TEST_LIST, args.list, GENERATOR, args.exclusions, args.sim_bin):
+    for path in (TEST_LIST, args.list, GENERATOR, args.exclusions, args.sim_bin, args.covergroups):
         if not path.exists():
             say(f"coverage: FAILED, {path} is missing")
             return 1
@@ -373,9 +452,12 @@ def main():
         whole = read_test_list(TEST_LIST)
         tests = read_test_list(args.list)
         rules = read_exclusions(args.exclusions)
+        expected = declared_bins(args.covergroups)
     except ValueError as error:
         say(f"coverage: FAILED, {error}")
         return 1
+    say(f"coverage: expecting {len(expected)} covergroups with {sum(map(len, expected.values()))} bins "
+        f"from {args.covergroups}")
     if not tests:
         say(f"coverage: FAILED, {args.list} lists no test")
         return 1
@@ -440,7 +522,7 @@ def main():
     if total[1] == 0 or total[3] == 0:
         failures.append("the data holds no line or branch point of the RTL")
     for kind, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
-        if percent(hit, count) < TARGET:
+        if count and percent(hit, count) < TARGET:
             failures.append(f"{kind} at {percent(hit, count):.1f}%, under {TARGET:.0f}%")
 
     # Exclusions, each of which must match only points that no test reached
@@ -454,13 +536,21 @@ def main():
             failures.append(f"exclusion {rule['where']} matches {where}, which a test reached")
 
     # Cover points of the test plan
+    # A covergroup that no test constructs writes no bin at all, so every group and bin of the
+    # testbench source must be found in the data.
     groups = user_bins(points)
     if not groups:
         failures.append("the data holds no covergroup bin")
     lines.append("")
     lines.append(f"{'covergroup':40s} {'bins hit':>10s}")
     bins_hit = bins_all = 0
-    for group in sorted(groups):
+    for group in sorted(set(groups) | set(expected)):
+        if group not in groups:
+            lines.append(f"{group:40s} {'absent':>9s}")
+            failures.append(f"covergroup {group} of {args.covergroups} is not in the data, no test constructed it")
+            continue
+        if group not in expected:
+            failures.append(f"covergroup {group} of the data is not declared in {args.covergroups}")
         bins = groups[group]
         hit = sum(1 for _, count in bins if count > 0)
         bins_hit, bins_all = bins_hit + hit, bins_all + len(bins)
@@ -469,7 +559,15 @@ def main():
             if count == 0:
                 lines.append(f"  unhit {name}")
                 failures.append(f"bin {name} unhit")
+        found = {name.split(".", 1)[-1] for name, _ in bins}
+        for name in sorted(expected.get(group, set()) - found):
+            lines.append(f"  absent {group}.{name}")
+            failures.append(f"bin {group}.{name} of {args.covergroups} is not in the data")
+        for name in sorted(found - expected.get(group, found)):
+            failures.append(f"bin {group}.{name} of the data is not declared in {args.covergroups}")
     lines.append(f"{'total':40s} {bins_hit:4d}/{bins_all:<4d}")
+    lines.append(f"{len(set(groups) & set(expected))} of the {len(expected)} covergroups of {args.covergroups} "
+                 f"in the data")
 
     text = "\n".join(lines) + "\n"
     (args.build_dir / "report.txt").write_text(text)

@@ -28,7 +28,10 @@ tee -q -o [file join [file dirname $::env(KW_LOG)] stat.txt] stat
 # Each module is checked on its own to bound the memory. A loop through several units is
 # left to Verilator lint, which reports it as UNOPTFLAT.
 set report [tee -q -s result.string check]
-if {[regexp {Found and reported (\d+) problems} $report -> problems] && $problems > 0} {
+if {![regexp {Found and reported (\d+) problems} $report -> problems]} {
+  say "FAILED check: no problem count in the check report"
+  set failed 1
+} elseif {$problems > 0} {
   say "FAILED check: $problems undriven or multiply driven nets or combinational loops"
   foreach line [split $report "\n"] {
     if {[string match "Warning:*" $line]} {

@@ -58,6 +58,7 @@ cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
 tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
 flops=$(grep -cE '^\s*(ASYNC_DFF|DFF|SDF)[A-Za-z0-9_]* ' "$netlist" || true)
 ((flops > 0)) || fail "no flip-flop found in $netlist"
+((tiles > 0)) || fail "no RAM tile in $netlist"
 say "netlist of $cells cells, $flops flip-flops, $tiles RAM tiles"
 
 # Sum the synthesis steps from the ORFS logs, which keep their figures when make finds the
@@ -85,7 +86,7 @@ say "synthesis took $synth_usage"
 
 # Check the reset of the netlist from unknown state in Icarus, with the cell models
 reset_check() {
-  local mode log plusarg summary source stale=0 result=0
+  local mode log plusarg summary source status stale=0 result=0
 
   # Keep the Icarus build when it is newer than the netlist, the testbench and the RAM model
   for source in "$netlist" dv/gls/tb_gls_reset.sv "$macro_model"; do
@@ -113,16 +114,17 @@ reset_check() {
   for mode in zero unknown; do
     log=$work/reset_$mode.log
     plusarg=$([[ $mode == unknown ]] && echo +X_DATA || true)
+    status=0
     # shellcheck disable=SC2086
     /usr/bin/time -o "$work/reset_$mode.time" -f "%e %M" timeout 3600 \
-      vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || true
+      vvp -n "$work/reset.vvp" $plusarg >"$log" 2>&1 || status=$?
     grep -E '^gls: ' "$log" | head -24 | sed 's/^gls: /gls:   reset: /' || true
-    if grep -q '^GLS RESET PASSED' "$log"; then
+    if ((status == 0)) && grep -q '^GLS RESET PASSED' "$log"; then
       summary=$(grep '^GLS RESET PASSED' "$log" | sed 's/^GLS RESET PASSED, //')
       say "reset: data inputs $mode passed in $(usage "$work/reset_$mode.time"), $summary"
     else
       grep -E '^GLS RESET FAILED' "$log" || tail -5 "$log"
-      say "reset: data inputs $mode FAILED, log in $log"
+      say "reset: data inputs $mode FAILED with exit status $status, log in $log"
       result=1
     fi
   done
@@ -206,16 +208,19 @@ for entry in $tests; do
     continue
   }
   test_start=$(date +%s)
+  status=0
   # shellcheck disable=SC2086
   timeout 14400 "$work/sim/Vtb_top" "+TEST=$name" "+SEED=$seed" "+FEED=$out/feed.txt" \
     "+FRAMES=$out/frames.txt" +verilator+rand+reset+2 "+verilator+seed+$seed" $plusargs \
-    >"$out/sim.log" 2>&1 || true
+    >"$out/sim.log" 2>&1 || status=$?
   grep -E '^\[tb\] .*(latency L|records checked)' "$out/sim.log" | sed 's/^/gls:   /' || true
-  if grep -qE "^\s*TEST PASSED $name\s*$" "$out/sim.log"; then
+
+  # Require both the exit status and the pass line, because a crash or time-out can follow the line
+  if ((status == 0)) && grep -qE "^\s*TEST PASSED $name\s*$" "$out/sim.log"; then
     say "$name seed $seed passed in $(($(date +%s) - test_start)) s"
   else
     grep -E 'TEST FAILED|%Error|%Fatal|Assertion' "$out/sim.log" | head -5 || true
-    say "$name seed $seed FAILED"
+    say "$name seed $seed FAILED with exit status $status"
     failed+=("$name:$seed")
   fi
 done

@@ -491,7 +491,11 @@ def read_results(path):
 
 def write_results(path, header, columns, results):
     # Keep earlier results of rows that this run did not select
-    kept = {key: "\t".join(fields) for key, fields in read_results(path).items()}
+    # A result is dropped once its row has left the table or names another test, because it then
+    # describes no row of the table.
+    tests = {row["id"]: row["test"] for row in read_table()}
+    kept = {key: "\t".join(fields) for key, fields in read_results(path).items()
+            if len(fields) > 1 and tests.get(key) == fields[1]}
     for fields in results:
         kept[fields[0]] = "\t".join(field.replace("\t", " ") for field in fields)
     body = [kept[key] for key in sorted(kept, key=int)]
@@ -689,6 +693,11 @@ def prove(args):
     status = 0
     for line in lines:
         fields = line.split("\t")
+
+        # Drop the results of rows that have left the table
+        if line.strip() and not line.startswith("#") and fields[0] != "id" and fields[0] not in rows:
+            say(f"prove: dropping the result of row {fields[0]}, which is no longer in {TABLE}")
+            continue
         if not line.startswith("#") and fields[0] in proofs and fields[2] in ("survived", "equivalent"):
             proved = equivalent(rows[fields[0]], root)
             fields[2] = "equivalent" if proved else "survived"

@@ -583,7 +583,7 @@ list later and has not been part of a recorded coverage run.
      - 42/42 (100.0%)
      - 32/32 (100.0%)
    * - ``kw_mux.sv``
-     - 0/0 (100.0%)
+     - 0/0 n/a (no line point)
      - 24/24 (100.0%)
    * - ``kw_node.sv``
      - 1/1 (100.0%)

@@ -382,7 +382,7 @@ has since been rewritten as a loop with the same per-node logic.
      - Stage
      - Worst slack
    * - ``kw_node``, shipped
-     - E6 to the ``dirs_o`` budget (half a period)
+     - E6 to the ``dirs_o`` budget (half a period, as timed then)
      - 128.0 ps
    * - ``kw_tree``, shipped
      - ``dirs_i`` to the E7 leaf registers
@@ -396,6 +396,14 @@ has since been rewritten as a loop with the same per-node logic.
    * - ``kw_align``, shipped
      - ``score_i`` to the E9 port register
      - 719.8 ps
+
+The ``dirs_t`` figures above were timed with the period split evenly between ``kw_node`` and
+``kw_tree``. The layout of ``kw_node`` at the reduced layout build missed that split by 36.9 ps
+after clock tree synthesis, on the path from the context id of ``slot_i`` through its fanout, the
+configuration select and the bin select to ``dirs_o``, while the routed ``kw_tree`` needed about
+650 ps of its 1,340 ps. ``syn/kw.sdc`` now gives the producer 1,780 ps from the clock edge, which
+includes the registered port delay of ``slot_i``, and the consumer 1,000 ps. This moves 390 ps to
+``kw_node``, and the synthesis runs in the table have not been repeated with it.
 
 Storage
 -------

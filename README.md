@@ -82,9 +82,9 @@ their layout (see Layout and Known issues).
 ## Results
 
 Each figure below names the make target that measured it on this repository. The test figures
-come from the `make test` step of one `.ci/run` on a clean clone of this RTL, which built the
-testbench at the shipped size and passed every unit testbench and all 45 top-level tests of the
-list (49 in all).
+come from the `make test` step of `.ci/run` on a clean clone of this RTL, which built the
+testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
+list (50 in all).
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
@@ -93,11 +93,11 @@ list (49 in all).
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps (a fresh model every 50th) with 993,408 messages, each with its record, none lost and each with its context, L = 10, spread 0, run once on the CI build of this RTL in 2,919 s; `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 45 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 covergroup bins hit, and the CI list reaches all 944 points that the whole list reached. `make coverage-ci` gave the same figures |
-| Fixed latency, context atomicity and ordering proved | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 89 s on 8 cores; the scope of each proof is in the test plan |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 46 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 bins of the 15 covergroups hit, and the CI list reaches all 944 points that the whole list reached (`score_limits` adds none). `make coverage-ci` in the `.ci/run` below gave the same figures |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 153 s in the `.ci/run` below. The pipeline and context proofs assume a well-formed slot stream and no record at a retract edge, which the bounded proofs `messages` (depth 20) and `link` (depth 26) check only to their bounds. The scope of each proof is in the test plan |
 | The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed by their tests and rows 4 and 21 proved equivalent with eqy (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 418 s after a 190 s build. Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place. Row 31 names `cam_rewrite`, because `same_instrument`, its first test, did not kill it |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,610 s (26.8 minutes) on the 8 cores of this machine, with one two-thread layout running beside it: lint, elab 73 s, full-size testbench build 386 s, 49 tests, proofs 104 s, coverage 222 s, mutants 608 s, every step passed. On 2 cores (`taskset -c 0,1`) an earlier run of the same steps took 4,774 s (79.6 minutes), with elab then at the layout build, which is about a minute shorter |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed and rows 4 and 21 proved equivalent with eqy on a copy of the changed expression at the unit's widths (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 521 s. Rows 13, 19 and 31 are killed by a test other than the one first named, after surviving it (see Known issues). Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | This RTL and testbench: every step passed in 2,920 s with `NPROC=4`, on an 8-core machine running two detailed routes and a global route beside it: lint, elab 99 s, full-size testbench build 659 s, 50 tests, proofs 153 s, coverage 462 s, mutants 521 s. That is not a measure of the target. The last run with all 8 cores took 1,610 s (26.8 minutes) on an earlier commit of the same RTL, before `score_limits` (153 s of one test job) was added, with one two-thread layout beside it. On 2 cores (`taskset -c 0,1`) an earlier run took 4,774 s (79.6 minutes), with elab then at the layout build, about a minute shorter |
 
 ### Synthesis
 

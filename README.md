@@ -243,14 +243,15 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 
 | Item | Reason |
 |---|---|
+| Mutant survivors moved to other tests | Rows 13, 19 and 31 survived `lane_alignment`, `random` seed 1 and `same_instrument`, the tests first named for them, and are killed by `saturation` and `cam_rewrite`. The first three tests were not strengthened, so they would still miss those faults. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
-| CI time on 2 cores | The last 2-core figure (4,774 s) comes from a run before `make elab` moved to the shipped size, which costs about a minute more, and on a machine shared with layout jobs. A 2-core run of this commit has not been made. |
+| CI time | The last 2-core figure (4,774 s) and the last 8-core figure (1,610 s) come from runs before `score_limits` was added and before `make elab` moved to the shipped size, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside layout jobs (2,920 s). |
 | `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align` and `kw_feature` pass. `kw_state` misses hold at the fast corner by 23.4 ps at global route on the write pins of its RAM tiles and was stopped before detailed routing (best figure over two attempts; the first stalled in hold repair at -35.7 ps). `kw_instcam`, `kw_binner` and `kw_tree` were stopped in or before detailed routing when the session ran out of time, and `kw_extract` and `kw_node` were synthesized at the reduced layout build but not laid out. So `make pnr` without `UNIT=` fails. |
-| Node to tree crossing margin | `kw_node` drives `dirs_t` with +128.0 ps before placement at the shipped size and +130.0 ps at the reduced layout build (one tree), where its worst path runs from the context id of `slot_i` through a chain of 11 buffers that synthesis put on its fanout, the node configuration select and the bin select to `dirs_o`. So the margin is set inside one tree, and it has not been measured after layout. If it turns negative, `kw_node_tree` can compute the directions of both contexts and select by context at the end, at about twice the node compare logic. |
+| Node to tree crossing margin | The split of `dirs_t` in `syn/kw.sdc` moved 390 ps from `kw_tree` to `kw_node` after `kw_node` missed the even split by 36.9 ps at the reduced layout build. With it, `kw_node` has +47.7 ps at global route at the reduced build (one tree) and the routed `kw_tree` +299.2 ps. The shipped-size synthesis figures (+128.0 ps for `kw_node`, +858.0 ps for `kw_tree`) were timed with the even split and have not been repeated, and the reduced build says little about the context id fanout of 32 trees. If the shipped size runs short, `kw_node_tree` can compute the directions of both contexts and select by context at the end, at about twice the node compare logic. |
 | Synthesis of the loop form of `kw_node_tree` | `kw_node_tree` was rewritten from generate scopes into a loop for the simulator after its synthesis run. The loop unrolls into the same per-node logic, but the `kw_node` figures in the synthesis table come from the generate form. `kw_binner_group` went through the same rewrite and was synthesized again in its loop form (the table's figure). |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,380 to 1,400 ps between the two units. Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
-| Thin hold margins after layout | Every unit that passes `make pnr` ends with 3.8 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic: `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
-| Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit this 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
+| Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
+| Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |
 | Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |

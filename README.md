@@ -75,9 +75,10 @@ filter entry and a log FIFO of 2) by `make formal`.
 ## Release status
 
 This version is not release 1.0. Every feature is in RTL and tested at the top level, the targets
-are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean: six of the
-twelve units pass, `kw_state` misses hold at the fast corner, and five units have not finished
-their layout (see Layout and Known issues).
+are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean: eight of the
+twelve units pass, `kw_state` and `kw_node` reach global route with their timing met but were not
+routed (and `kw_node` has slew violations there), and `kw_instcam` and `kw_extract` did not finish
+detailed routing (see Layout and Known issues).
 
 ## Results
 
@@ -163,14 +164,20 @@ Reduced layout build below). Each unit is elaborated inside `kw_top` as for synt
 tree and routed, and `syn/pnr/report.tcl` checks the result with OpenRCX parasitics at the slow
 (WC) and fast (BC) corners. The target fails on an unrouted net, a router violation, or negative
 setup or hold slack at either corner. `make pnr UNIT=<unit> NUM_CORES=<n>` lays out one unit with
-n threads, and its reports are in `<BUILD_DIR>/pnr/<unit>/`.
+n threads, and its reports are in `<BUILD_DIR>/pnr/<unit>/`. `PNR_RESUME=1` continues a stopped layout after
+its last finished stage. That is sound only when no setting in `syn/config.mk` has changed, because
+ORFS does not see such a change (it does redo the stages after a changed `syn/kw.sdc`).
 
 A unit with many ports for its logic gets a lower utilization, so that every pin fits on its die
 edge. Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may add
 as many buffers as the unit has instances, because every port that reaches a flop through no logic
 needs hold buffers of its own (`syn/pnr/repair.tcl`). `kw_state` repairs hold to zero slack, as
 `syn/config.mk` explains: with a 10 ps margin its first repair pass visits about 4,000 endpoints
-one buffer at a time, and the port paths that need a second pass wait behind them. The 20 RAM
+one buffer at a time, and the port paths that need a second pass wait behind them. After global
+route, `syn/pnr/post_grt.tcl` times hold with the global route parasitics and, while any endpoint
+is negative, repairs it to 10 ps and routes the changed nets again, at most three times, because
+the incremental route after the flow's own repair can move hold by 20 ps or more near the RAM
+tiles. The 20 RAM
 tiles of `kw_state` are placed by `syn/pnr/macros.tcl` as a fixed grid in the middle of the core,
 with a 10 um routing channel on the pin side of each column. Port delays are taken from the clock
 arrival at one of the unit's own flops, so that after clock tree synthesis the registers beyond the
@@ -246,7 +253,7 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Mutant survivors moved to other tests | Rows 13, 19 and 31 survived `lane_alignment`, `random` seed 1 and `same_instrument`, the tests first named for them, and are killed by `saturation` and `cam_rewrite`. The first three tests were not strengthened, so they would still miss those faults. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
 | CI time | The last 2-core figure (4,774 s) and the last 8-core figure (1,610 s) come from runs before `score_limits` was added and before `make elab` moved to the shipped size, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside layout jobs (2,920 s). |
-| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align` and `kw_feature` pass. `kw_state` misses hold at the fast corner by 23.4 ps at global route on the write pins of its RAM tiles and was stopped before detailed routing (best figure over two attempts; the first stalled in hold repair at -35.7 ps). `kw_instcam`, `kw_binner` and `kw_tree` were stopped in or before detailed routing when the session ran out of time, and `kw_extract` and `kw_node` were synthesized at the reduced layout build but not laid out. So `make pnr` without `UNIT=` fails. |
+| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner` and `kw_tree` pass. `kw_state` meets hold and setup at global route after the hold check that now follows it, but was not routed (third attempt; its second missed hold by 23.4 ps at global route). `kw_node` meets setup and hold at global route with the new split of `dirs_t` but has 2,296 pins over the slew limit that `repair_design` does not repair, and was not routed (second attempt; the first missed setup by 54.0 ps). `kw_instcam` (second attempt) and `kw_extract` (first attempt) were stopped in detailed routing when their run time ran out, with no negative slack at global route. So `make pnr` without `UNIT=` fails. |
 | Node to tree crossing margin | The split of `dirs_t` in `syn/kw.sdc` moved 390 ps from `kw_tree` to `kw_node` after `kw_node` missed the even split by 36.9 ps at the reduced layout build. With it, `kw_node` has +47.7 ps at global route at the reduced build (one tree) and the routed `kw_tree` +299.2 ps. The shipped-size synthesis figures (+128.0 ps for `kw_node`, +858.0 ps for `kw_tree`) were timed with the even split and have not been repeated, and the reduced build says little about the context id fanout of 32 trees. If the shipped size runs short, `kw_node_tree` can compute the directions of both contexts and select by context at the end, at about twice the node compare logic. |
 | Synthesis of the loop form of `kw_node_tree` | `kw_node_tree` was rewritten from generate scopes into a loop for the simulator after its synthesis run. The loop unrolls into the same per-node logic, but the `kw_node` figures in the synthesis table come from the generate form. `kw_binner_group` went through the same rewrite and was synthesized again in its loop form (the table's figure). |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,380 to 1,400 ps between the two units. Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |

@@ -525,8 +525,9 @@ on property declarations, 4 in the constant functions of ``kw_tree``, 5 in the c
 ``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. Every
 point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
 ``kw_mux`` has branch points only, because its logic is continuous assignments. The run took
-1,794 s on a shared 8-core machine (build 491 s, tests 1,300 s). ``score_limits`` was added to the
-list later and has not been part of a recorded coverage run.
+1,794 s on a shared 8-core machine (build 491 s, tests 1,300 s). A later ``make coverage NPROC=2`` of all
+46 tests, with ``score_limits``, passed with the same figures, and ``score_limits`` reaches no
+point that the other tests miss (tests 542 s on a shared machine).
 
 .. list-table:: ``make coverage NPROC=2`` at ``KW_CFG_SMALL``
    :header-rows: 1

@@ -183,11 +183,15 @@ with a 10 um routing channel on the pin side of each column. Port delays are tak
 arrival at one of the unit's own flops, so that after clock tree synthesis the registers beyond the
 ports see the unit's insertion delay at each corner, as they would on a balanced clock tree.
 
-The figures come from one `make pnr UNIT=<unit> NUM_CORES=2` run of each unit on this RTL, with up
-to five layouts, a gate-level run or a CI run sharing the 8-core machine. It swapped during detailed routing,
-so the times are well above those of an idle machine. Slack is the worst slack with the total
-negative slack in brackets, in ps. Cells include the buffers that the flow inserts, and area is that
-of cells and RAM tiles.
+The figures come from `make pnr UNIT=<unit> NUM_CORES=<n>` runs (n = 2 or 3) on this RTL, with
+several layouts, a gate-level run or a CI run sharing an 8-core machine, so the times are well above
+those of an idle machine. The first six rows and `kw_state`'s earlier attempts predate the hold
+check after global route (`syn/pnr/post_grt.tcl`), which acts only where hold is negative after
+global route, and the split of the node to tree crossing in `syn/kw.sdc`, which does not touch
+their ports. `syn/pnr/report.tcl` now signs off against the constraints of the repository rather
+than the copy that the flow took at its start. Slack is the worst slack with the total negative
+slack in brackets, in ps. Cells include the buffers that the flow inserts, and area is that of cells
+and RAM tiles.
 
 | Command | Build | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Time | Memory | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -197,36 +201,52 @@ of cells and RAM tiles.
 | `make pnr UNIT=kw_csr` | `KW_CFG_PNR` | 22,100 | 2,690 | +1,296.4 (0) | +1,770.9 (0) | +53.3 (0) | +6.2 (0) | 0 | 124 min | 6.7 GB | pass, from an earlier run on the same `kw_csr` RTL and settings |
 | `make pnr UNIT=kw_align` | `KW_CFG_PNR` | 27,753 | 3,467 | +547.4 (0) | +707.5 (0) | +47.8 (0) | +4.7 (0) | 0 | 144 min | 6.8 GB | pass |
 | `make pnr UNIT=kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | 2,899 | +794.4 (0) | +1,561.5 (0) | +37.7 (0) | +4.8 (0) | 0 | 156 min | 6.3 GB | pass |
-| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,429 at global route | 11,329 at global route | +205.7 (0) at global route | +469.4 (0) at global route | +47.2 (0) at global route | -23.4 (-173.9) at global route | not routed | not summed | 1.6 GB to global route | miss, hold at BC on RAM write pins; stopped before detailed route |
-| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,275 after clock tree synthesis | 4,553 | +261.9 (0) at global route | | +11.6 after repair at global route | | 1,082 when stopped | 3 h 30 min, stopped | 10.1 GB | not finished, stopped in the third pass of detailed routing |
-| `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 19,479 at synthesis | 2,371 at synthesis | +639.1 (0) after clock tree synthesis | | +10.05 after repair at global route | | not routed | 24 min, stopped | 0.85 GB | not finished, stopped at the start of detailed routing |
-| `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 17,009 at synthesis | 2,468 after clock tree synthesis | +671.8 (0) at global route | | | +10.1 (0) at global route | 3,733 when stopped | 66 min of detailed routing, stopped | 5.9 GB | not finished, stopped in the second pass of detailed routing |
-| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 36,865 at synthesis | 4,116 at synthesis | | | | | | | | not run |
-| `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 34,222 at synthesis | 3,893 at synthesis | | | | | | | | not run |
+| `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | 2,597 | +569.5 (0) | +1,371.1 (0) | +38.3 (0) | +2.0 (0) | 0 | 120 min | 6.6 GB | pass |
+| `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | 2,444 | +299.2 (0) | +651.7 (0) | +56.4 (0) | +5.1 (0) | 0 | 108 min | 6.1 GB | pass, laid out with the earlier even split of `dirs_t` (+689.2 and +1,041.7 ps setup then) and signed off again against the current split |
+| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 35,773 at global route | 4,553 at global route | +261.9 (0) at global route, worst corner | | +11.6 (0) at global route, worst corner | | 1,119 when stopped, at 80% of the third pass | 47 min to global route, then 3 h 19 min of detailed routing, stopped | 10.0 GB | not finished (second attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 42,229 at global route | 4,505 at global route | +410.4 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | 1,845 when stopped, at 50% of the third pass | 79 min to global route, then 2 h 23 min of detailed routing, stopped | 11.3 GB | not finished (first attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | not routed | 137 min to global route | 1.6 GB to global route | not finished: hold met at global route after three passes of the new check, 6 slew violations, not routed |
+| `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 34,575 at global route | 3,902 at global route | +47.7 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | not routed | 38 min to global route | 1.3 GB to global route | miss: 2,296 pins over the 320 ps slew limit at global route, not routed |
 
-`kw_state` now repairs hold after clock tree synthesis to +0.003 ps at the fast corner with 1,613
-buffers (the port path `slot_i[62]`, which had stopped the earlier runs at -35.7 ps, ends at
-+12.2 ps). At global route 55 endpoints miss hold at the fast corner, 49 of them write pins of the
-RAM tiles (the worst `pending_words_q[333]` to the `wdata_in[13]` pin of a tile, -23.4 ps). Those
-pins are driven straight from flops, and the tiles sit on a clock tree of their own whose offset
-against the register tree moved by 30 ps or more between the placement and routing estimates. The
-flow repairs no hold after the incremental global route. The fixes left to try are to put the tile
-clock pins on the register tree or to repair hold once more after global routing, and then to
-restore the 10 ps margin.
+`kw_binner` and `kw_tree` ran through in one `make pnr` each. Their make runs reported a failure
+after the sign-off had passed, because `scripts/orfs.sh` was edited while they ran and bash read
+the changed file at the old offset. `kw_tree` was then signed off again against the current
+constraints with the sign-off step of `make pnr` (`syn/pnr/report.tcl` on the routed database).
+`kw_instcam` and `kw_extract` were stopped in the third pass of detailed routing when their run
+time ran out, with no negative slack and no overflow at global route. Their router violations fell
+on every pass (`kw_instcam` 9,590, 1,537 and 1,119 at 80% of the third pass, `kw_extract` 12,655,
+1,996 and 1,845 at 50% of it). `kw_extract` was stopped once at the start of detailed routing to
+free memory and continued with `make pnr UNIT=kw_extract PNR_RESUME=1` from its own global route.
+The detailed router took 10 to 11 GB for each of them, so only two such units can route side by
+side on a 23 GB machine.
 
-`kw_instcam`, `kw_binner` and `kw_tree` were stopped only because their run time ran out. None of
-them had a negative slack or a global routing overflow when it stopped, and the router violations
-of `kw_instcam` were falling on every pass (9,484, 1,379, 1,082). `kw_binner` and `kw_tree` were
-run again from their global route with the ORFS targets and 4 threads each, and were stopped for
-time again at 70% and 80% of the second pass of detailed routing (3,425 and 1,564 violations, from
-5,911 and 4,873 after the first pass). `kw_extract` and `kw_node` have
-been synthesized at the reduced build but not laid out. The detailed router took up to 10 GB for the 34,000 cells of
-`kw_instcam`, so two such units cannot route side by side on this machine without swapping.
+`kw_state` (third attempt) repairs hold after clock tree synthesis to zero slack, as before. At
+global route the repair of the flow ends at +0.03 ps, but the incremental route after it leaves RAM
+write pins at -23.4 ps at the fast corner (`pending_words_q[333]` to the `wdata_in[13]` pin of a
+tile), as in the second attempt. The new check after global route repairs hold with the global
+route parasitics to the usual 10 ps margin and routes the changed nets again: the worst hold slack
+was -23.4, -8.3 and -2.9 ps before its three passes and +8.2 ps after them, with the setup slack at
++211.7 ps and 6 pins over the slew limit. Every pass loses up to 18 ps to the incremental route, and the check took 63 minutes.
+`kw_state` was not routed, because its detailed route (about 10 GB) did not fit beside the two that
+were running. Its best figure is therefore hold met at global route, and the fast-corner margin
+that sign-off with OpenRCX parasitics leaves is not known.
+
+`kw_node` (second attempt) missed setup in its first attempt with the even split of the node to
+tree crossing: -36.9 ps after clock tree synthesis and -54.0 ps (total -88,648 ps) during the
+repair at global route, on all 63 `dirs_o` bits, from the context id of `slot_i` through its fanout,
+the configuration select and the bin select. The routed `kw_tree` needs about 650 ps of its side,
+so `syn/kw.sdc` now gives `kw_node` 1,780 ps from the clock edge (which includes the 556 ps port
+delay of `slot_i`) and `kw_tree` 1,000 ps. With that split `kw_node` reaches global route with
++47.7 ps setup and +10.0 ps hold, but 2,296 input pins inside the kept `kw_node_tree` module have
+slews up to 1.8 ns against the 320 ps limit. They are loads of the inverted `bins_i` bits
+(for example an `INVx1` driving 74 of them), and `repair_design` repairs none of them, also when it is run again on
+the global route database with `set_max_transition 320` added. The cause was not found, and flattening the unit before synthesis failed
+in the slang front end of ORFS. `kw_node` was not routed.
 
 The `kw_csr` row comes from a run on the same `kw_csr` RTL and flow settings, made before the
-front-end constraints of `syn/kw.sdc` changed, which do not apply to its ports. `kw_feature` and `kw_binner` are
-synthesized hierarchically: extraction keeps one `kw_feature_lane` and one `kw_binner_group` and
-ORFS maps each once, and OpenROAD then links the netlist flat, so every later stage works on the
+front-end constraints of `syn/kw.sdc` changed, which do not apply to its ports. `kw_feature`, `kw_binner` and
+`kw_node` are synthesized hierarchically: extraction keeps one `kw_feature_lane`, one
+`kw_binner_group` and one `kw_node_tree`, and ORFS maps each once, and OpenROAD then links the netlist flat, so every later stage works on the
 whole unit.
 
 #### Reduced layout build

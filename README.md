@@ -203,8 +203,8 @@ and RAM tiles.
 | `make pnr UNIT=kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | 2,899 | +794.4 (0) | +1,561.5 (0) | +37.7 (0) | +4.8 (0) | 0 | 156 min | 6.3 GB | pass |
 | `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | 2,597 | +569.5 (0) | +1,371.1 (0) | +38.3 (0) | +2.0 (0) | 0 | 120 min | 6.6 GB | pass |
 | `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | 2,444 | +299.2 (0) | +651.7 (0) | +56.4 (0) | +5.1 (0) | 0 | 108 min | 6.1 GB | pass, laid out with the earlier even split of `dirs_t` (+689.2 and +1,041.7 ps setup then) and signed off again against the current split |
-| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 35,773 at global route | 4,553 at global route | +261.9 (0) at global route, worst corner | | +11.6 (0) at global route, worst corner | | 1,119 when stopped, at 80% of the third pass | 47 min to global route, then 3 h 19 min of detailed routing, stopped | 10.0 GB | not finished (second attempt), stopped in detailed routing |
-| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 42,229 at global route | 4,505 at global route | +410.4 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | 1,845 when stopped, at 50% of the third pass | 79 min to global route, then 2 h 23 min of detailed routing, stopped | 11.3 GB | not finished (first attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 35,773 at global route | 4,553 at global route | +261.9 (0) at global route, worst corner | | +11.6 (0) at global route, worst corner | | 813 when stopped, at 30% of the fourth pass | 47 min to global route, then 3 h 36 min of detailed routing, stopped | 10.0 GB | not finished (second attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 42,229 at global route | 4,505 at global route | +410.4 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | 1,627 when stopped, at 90% of the third pass | 79 min to global route, then 2 h 40 min of detailed routing, stopped | 11.3 GB | not finished (first attempt), stopped in detailed routing |
 | `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | not routed | 137 min to global route | 1.6 GB to global route | not finished: hold met at global route after three passes of the new check, 6 slew violations, not routed |
 | `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 34,575 at global route | 3,902 at global route | +47.7 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | not routed | 38 min to global route | 1.3 GB to global route | miss: 2,296 pins over the 320 ps slew limit at global route, not routed |
 
@@ -212,10 +212,10 @@ and RAM tiles.
 after the sign-off had passed, because `scripts/orfs.sh` was edited while they ran and bash read
 the changed file at the old offset. `kw_tree` was then signed off again against the current
 constraints with the sign-off step of `make pnr` (`syn/pnr/report.tcl` on the routed database).
-`kw_instcam` and `kw_extract` were stopped in the third pass of detailed routing when their run
-time ran out, with no negative slack and no overflow at global route. Their router violations fell
-on every pass (`kw_instcam` 9,590, 1,537 and 1,119 at 80% of the third pass, `kw_extract` 12,655,
-1,996 and 1,845 at 50% of it). `kw_extract` was stopped once at the start of detailed routing to
+`kw_instcam` and `kw_extract` were stopped in detailed routing when their run time ran out, with no
+negative slack and no overflow at global route. Their router violations fell on every pass
+(`kw_instcam` 9,590, 1,537, 1,067 and 813 at 30% of the fourth pass, `kw_extract` 12,655, 1,996 and
+1,627 at 90% of the third). `kw_extract` was stopped once at the start of detailed routing to
 free memory and continued with `make pnr UNIT=kw_extract PNR_RESUME=1` from its own global route.
 The detailed router took 10 to 11 GB for each of them, so only two such units can route side by
 side on a 23 GB machine.

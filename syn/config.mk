@@ -45,8 +45,22 @@ KW_UTILIZATION_kw_msgsplit = 20
 KW_UTILIZATION_kw_ctx = 20
 KW_UTILIZATION_kw_ingress = 30
 KW_UTILIZATION_kw_state = 35
+# kw_instcam and kw_extract did not finish detailed routing at 40% and a density of 0.60: after
+# more than three hours 813 and 1,627 violations were left, although global route had no overflow.
+# Global route saw three quarters of every layer as free, while the 64-bit key broadcast to the
+# CAM entries and the byte-window multiplexers of the descriptors fill whole regions. Both units
+# get a lower utilization and density, and global route derates every layer by 0.40, so that it
+# spreads the wiring before the detailed router has to.
+KW_UTILIZATION_kw_instcam = 25
+KW_UTILIZATION_kw_extract = 25
+KW_DENSITY_kw_instcam = 0.45
+KW_DENSITY_kw_extract = 0.45
+KW_ADJUSTMENT_kw_instcam = 0.40
+KW_ADJUSTMENT_kw_extract = 0.40
 export CORE_UTILIZATION ?= $(or $(KW_UTILIZATION_$(KW_UNIT)),40)
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= $(or $(KW_DENSITY_$(KW_UNIT)),0.60)
+export KW_LAYER_ADJUSTMENT ?= $(or $(KW_ADJUSTMENT_$(KW_UNIT)),0.25)
+export FASTROUTE_TCL = $(KW_ROOT)/syn/pnr/fastroute.tcl
 
 # Timing repair
 export TNS_END_PERCENT = 100

@@ -693,7 +693,7 @@ and free afterwards, so resets in mid-traffic are part of every proof.
    * - ``messages``
      - ``kw_ingress``, ``kw_msgsplit``, ``kw_extract``
      - ``context_state``, ``shadow_write``, ``global_config``
-     - bounded, depth 20
+     - k-induction, depth 8
    * - ``pipeline``
      - frame status of ``kw_ingress``, ``kw_instcam`` to ``kw_align``
      - ``slot_extract``, ``key_request``, ``lane_select``, ``field_lanes``, ``score``,
@@ -705,14 +705,16 @@ and free afterwards, so resets in mid-traffic are part of every proof.
      - k-induction, depth 4
    * - ``link``
      - ``kw_ingress`` to ``kw_align``
-     - ``context_state``, ``shadow_write``, ``global_config``, ``score``, ``cam_commit``
-     - bounded, depth 26
+     - ``context_state``, ``shadow_write``, ``global_config``, ``score``, ``cam_commit``,
+       ``key_request``, ``lane_select``, ``field_lanes``
+     - k-induction, depth 12
 
 Every proof also has a cover task, which must reach the events of its harness's ``kw_fv_cover``
 cells: a record, a drop, a retract and a record of context 1 (pipeline), a triggered outcome and a
-message of context 1 (frontend), a flagged outcome and a second message's outcome (messages), a
-shadow write (context), and a record and a retract from frames on ``s_axis`` (link). This shows
-that the assumptions leave the behaviour under proof possible. ``make formal`` prints one line per
+message of context 1 (frontend), a flagged outcome, a trigger after a message's first slot and a
+second message's outcome (messages), a shadow write (context), and a record, a retract and a
+record on the edge before its frame's retract from frames on ``s_axis`` (link). This shows that
+the assumptions leave the behaviour under proof possible. ``make formal`` prints one line per
 property and cover point and fails on a counterexample, an undecided or unreached property, a
 time-out (480 s per task), a property missing from the solver's model, or a missing tool.
 
@@ -767,10 +769,10 @@ The edges are those of the stage budget in the Kawau-GBDT design description. A 
      - frontend
      - the acceptance report is the first slot of the message map, with its context
    * - ``split_keeps_context``, ``slot_carries_split``
-     - frontend
+     - frontend (``split_keeps_context`` also messages)
      - later slots keep the context and sequence number of the first slot, from E1 to E2
    * - ``split_sequence_step``, ``next_sequence_in_step``
-     - frontend
+     - frontend (``next_sequence_in_step`` also messages)
      - accepted messages take consecutive sequence numbers
    * - ``marks_on_valid_slots``, ``split_parity_is_sequence_bit``, ``parity_is_sequence_bit``
      - frontend
@@ -803,6 +805,77 @@ The edges are those of the stage budget in the Kawau-GBDT design description. A 
      - link
      - every retirement belongs to an accepted message, and fewer than 255 are in flight
 
+The k-induction of the link and messages proofs needs the invariants below. Each is proved with
+the properties it supports, and a frame number in them counts the frames on ``s_axis`` from reset
+by their first beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Statement
+   * - ``frames_counted``
+     - link
+     - the harness's own frame count and beat history are empty until the first beat
+   * - ``ingress_first_beat``, ``ingress_tag_per_frame``
+     - link
+     - ``kw_ingress`` expects a first beat exactly when the beats on ``s_axis`` are outside a
+       frame, and its tag is the number of the latest frame modulo 16
+   * - ``ingress_payload_in_frame``, ``ingress_end_in_beat``
+     - link, messages
+     - ``kw_ingress`` starts and holds a payload only inside a frame, and its payload end count
+       never exceeds 16 bytes
+   * - ``frame_status_pulses``, ``frame_status_tag``
+     - link
+     - the frame status reports a first beat, a last beat and an FCS error 2 cycles after the beat,
+       with the tag of the latest frame
+   * - ``split_inside_payload``
+     - link, messages
+     - ``kw_msgsplit`` holds a header or a message only inside a live payload
+   * - ``split_message_tag``
+     - link
+     - an open message keeps the tag of its frame
+   * - ``map_tag_of_beat`` to ``tree_tag_of_beat``
+     - link
+     - a valid slot at E1, E2, E3, E4, E5, E6, E7 (``kw_tree`` leaves) and E8 has its beat
+       transferred on ``s_axis`` 2 to 9 cycles before, and carries the tag of that beat's frame
+   * - ``align_error_marked``
+     - link
+     - when ``kw_align`` registers an FCS error, its frame table marks that tag errored, and the
+       tag is that of the frame of the errored beat
+   * - ``align_sent_after_start``, ``align_sent_when_old``, ``align_sent_recorded``
+     - link
+     - ``kw_align`` marks a tag as sent only after a frame has started, only once the latest frame
+       that it has seen started at least L cycles before, and then exactly when a record of that
+       frame is on ``m_dec`` or has been
+   * - ``split_open_message``
+     - link, messages
+     - a message is open at E1 exactly while ``kw_msgsplit`` is inside it
+   * - ``split_context_held``
+     - link
+     - the later slots of a message at E1 keep its context
+   * - ``count_in_flight``
+     - link
+     - each context's messages in flight are those open at E1 and those whose last slot is at E2 to
+       E8 or in the retirement report, so at most 9
+   * - ``open_follows_split``, ``open_matches_split``
+     - messages
+     - the open message at E2 and the offset of its latest slot are those at E1 one cycle before,
+       with the same fields and trigger descriptor
+   * - ``split_entry_held``, ``split_offset_steps``, ``split_offset_next``
+     - messages
+     - while a message is open, ``kw_extract`` gives each of its slots the type entry of its first
+       slot, and each slot's offset is the previous one plus 16, saturated at 511
+   * - ``open_trigger_place``
+     - messages
+     - the trigger of an open E2 message without an outcome ends past its latest slot, and that of
+       one with an outcome ends inside or before it
+   * - ``outcome_pending``, ``open_sequence_latest``
+     - messages
+     - the accepted messages without an outcome event at E2 are the newest ones, at most three,
+       and the open E2 message is the newest but for one just accepted
+
 Each unit selects its model copy with the ``context_id`` of a slot that these properties cover:
 ``kw_extract`` with the message map (E1), ``kw_feature`` with the E2 slot and its own E3 register,
 ``kw_state`` with the E3 slot, ``kw_binner`` with the E4 and E5 slots, ``kw_node`` with the E6 slot
@@ -817,10 +890,10 @@ tool, so a new select must be added to it and to the harness.
      - Asserted by
    * - well-formed E2 slot stream (the messages and frontend properties above)
      - pipeline
-     - messages (bounded) and frontend
+     - messages and frontend
    * - no record is due at a retract edge
      - pipeline
-     - link (bounded)
+     - link
    * - shadow writes avoid the active copy and the copy of an open message
      - messages
      - context, and ``a_shadow_write_idle_copy`` in simulation
@@ -829,56 +902,54 @@ tool, so a new select must be added to it and to the harness.
      - ``accept_takes_active``
    * - a retirement belongs to an accepted message
      - context
-     - link (bounded), and ``accept_is_first_slot``, ``slot_carries_split``,
-       ``first_slot_opens`` and ``retire_with_last_slot`` step by step
+     - link
    * - fewer than 255 messages of one context in flight
      - context
-     - link (bounded)
-   * - no shadow write
      - link
-     - not asserted, because it narrows only the link proof, and the messages proof allows
-       shadow writes
+   * - a valid E1 slot of a known type whose trigger is enabled has a trigger end of at most 262
+       (``finish_written``)
+     - messages
+     - ``a_finish_written`` in simulation only
 
-The k-induction proofs hold for runs of any length only as far as their assumptions do, and some
-of those are asserted to a bound only. The pipeline proof assumes a well-formed slot stream, whose
-message properties the messages proof holds to depth 20, and no record at a retract edge, which
-the link proof holds to depth 26. The context proof assumes that fewer than 255 messages are in
-flight, which the link proof holds to depth 26, and that every retirement belongs to an accepted
-message, which the link proof holds to depth 26 and a chain of four properties covers step by step,
-one of them (``first_slot_opens``) to depth 20 only. Beyond those depths these assumptions are
-checked only by their SVA copies in simulation.
+Every proof is a k-induction, so each property holds for runs of any length from reset under the
+assumptions of its proof. Every assumption of the pipeline and context proofs is a property of
+another proof, and no proof rests on its own properties through another. The only assumption that
+no proof asserts is the trigger end of the messages proof. A shadow write stores a descriptor's end
+as its 8-bit offset plus its length, at most 255 + 7 = 262, so only a descriptor flop that was
+never written since power-up can hold more. An end of 511 would let the trigger of a message of
+about 500 bytes or more land again in every slot once the slot offset saturates at 511. The CRC
+scan does not see the ninth bit of the end, because the readback returns the offset in 8 bits, so
+it would not reject such a descriptor if the rest of its word matched the expected image.
 
 The proofs leave out the following, and simulation covers them:
 
 * Datapath values (fields, state words, features, bins, leaves, score, CAM match) are free or
   unconstrained. No property states a value.
-* The message properties hold for 20 cycles from reset, which covers messages whose slots all
-  reach E2 within about 10 cycles. The link properties hold for 26 cycles, which covers a frame
-  of about 14 beats with its records and retract.
 * The ARM scan reads 6,144 words at four a cycle, so no proof reaches a real swap. In the context
   proof the readback answers are free, so any scan may pass and flip the context.
-* That no record is due at a retract edge is only bounded. An unbounded proof would need
-  invariants between the frame tags of ``kw_ingress`` and every slot in flight.
-* That a retract appears whenever one is due is only bounded. The unbounded proof shows only that
-  a retract never appears at another edge.
 * The global configuration and ``INST_CAM`` commits are free in every cycle.
 
-The harnesses reach these signals inside units by name: ``u_feature.context_e3``,
-``u_tree.slot_leaf_q``, ``u_align.record_valid``, ``u_align.retract_valid``, ``u_ctx.state`` and
-``u_ctx.inflight``. The ``.sby`` files free the ``kw_top`` nets named in the table above. A rename
-of any of them must be followed in ``dv/formal/``.
+The harnesses reach these signals inside units by name: ``u_ingress.first_q``,
+``u_ingress.live_q``, ``u_ingress.start_q``, ``u_ingress.tag_q``, ``u_ingress.end_count_q``,
+``u_msgsplit.phase_q``, ``u_msgsplit.lookup_q``, ``u_msgsplit.offset_q``,
+``u_extract.trigger_desc``, ``u_extract.slot_entry``, ``u_feature.context_e3``,
+``u_tree.slot_leaf_q``, ``u_align.record_valid``, ``u_align.retract_valid``,
+``u_align.errored_q``, ``u_align.sent_q``, ``u_align.error_valid_q``, ``u_align.error_tag_q``,
+``u_ctx.state`` and ``u_ctx.inflight``. The ``.sby`` files free the ``kw_top`` nets named in the
+table above. A rename of any of them must be followed in ``dv/formal/``.
 
-Every proof property and every assumption above except the last is also written as a concurrent
-SVA property (``a_`` and the same name) in ``kw_props``, which ``dv/formal/kw_props.sv`` binds into
-``kw_top`` in every top-level test. The assumption that shadow writes avoid open messages is
-``a_shadow_write_idle_copy`` there.
+Every proof property except ``frames_counted``, which checks only the harness's own count, and
+every assumption above are also written as a concurrent SVA property (``a_`` and the same name) in
+``kw_props``, which ``dv/formal/kw_props.sv`` binds into ``kw_top`` in every top-level test. The
+assumption that shadow writes avoid open messages is ``a_shadow_write_idle_copy`` there.
 
-The table below comes from an earlier ``make formal`` run on 8 shared cores, which took 178 s in
-all, before the last changes to the RTL and to the free nets of the pipeline proof. The
-``make formal`` step of the CI run that the README reports took 104 s and gave the same totals:
-30 properties proved, 11 held to their bounds and 11 cover points reached.
+The table below comes from ``make formal BUILD_DIR=build FORMAL_JOBS=2`` on this RTL, run twice
+on an 8-core machine that three layouts and other jobs kept at a load of about 15. The second run
+took 79 s in all and gave the times in the table. The first took 149 s with the same results,
+because its first two tasks each spent about 76 s building their model. Both proved all 79
+properties and reached all 13 cover points.
 
-.. list-table:: Results of an earlier ``make formal`` run on 8 shared cores
+.. list-table:: Results of ``make formal`` with two jobs on a shared machine
    :header-rows: 1
 
    * - Proof
@@ -886,21 +957,22 @@ all, before the last changes to the RTL and to the free nets of the pipeline pro
      - Time
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 10 s, 17 s
+     - 8 s, 11 s
    * - ``messages``
-     - 6 properties hold to depth 20, 2 cover points reached
-     - 125 s, 18 s
+     - 20 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
+       reached
+     - 16 s, 17 s
    * - ``pipeline``
      - 15 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
        reached
-     - 16 s, 27 s
+     - 9 s, 19 s
    * - ``context``
      - 4 properties proved (k-induction, depth 4) under the assumptions above, 1 cover point
        reached
-     - 12 s, 12 s
+     - 8 s, 6 s
    * - ``link``
-     - 5 properties hold to depth 26, 2 cover points reached
-     - 175 s, 38 s
+     - 29 properties proved (k-induction, depth 12), 3 cover points reached
+     - 23 s, 24 s
 
 Mutants
 -------

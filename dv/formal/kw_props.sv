@@ -11,6 +11,12 @@ module kw_props
     s_axis_tready,
     s_axis_tlast,
     s_axis_tuser,
+    ingress_first,
+    ingress_live,
+    ingress_start,
+    ingress_end_count,
+    ingress_tag,
+    frame_status,
     context_state,
     shadow_write,
     accept,
@@ -18,7 +24,13 @@ module kw_props
     controller_state,
     inflight_even,
     inflight_odd,
+    split_phase,
+    split_lookup,
+    split_offset,
     message_map,
+    trigger_finish,
+    trigger_enable,
+    type_unknown,
     slot_extract,
     slot_instcam,
     slot_state,
@@ -31,7 +43,11 @@ module kw_props
     m_dec_data,
     count_align,
     record_due,
-    retract_due
+    retract_due,
+    align_errored,
+    align_sent,
+    align_error_valid,
+    align_error_tag
 );
 
   `include "kw_types.svh"
@@ -42,6 +58,13 @@ module kw_props
   localparam int unsigned CountWidth = 8;
   localparam logic [CountWidth-1:0] CountMax = '1;
   localparam int unsigned SettleCycles = 11;
+  localparam int unsigned Tags = 1 << TagWidth;
+  localparam logic [1:0] PhaseIdle = 2'd0;
+  localparam logic [1:0] PhaseMessage = 2'd2;
+  localparam int unsigned MessageOffsetWidth = DescOffsetWidth + 1;
+  localparam logic [MessageOffsetWidth-1:0] MaxOffset = '1;
+  localparam logic [MessageOffsetWidth-1:0] LastFinish =
+      MessageOffsetWidth'((1 << DescOffsetWidth) - 1 + 7);
 
   input logic clk;
   input logic reset_n;
@@ -52,6 +75,14 @@ module kw_props
   input logic s_axis_tlast;
   input logic [TimestampWidth-1:0] s_axis_tuser;
 
+  // Frame position and tag inside kw_ingress, and its frame status
+  input logic ingress_first;
+  input logic ingress_live;
+  input logic ingress_start;
+  input logic [$clog2(BeatBytes):0] ingress_end_count;
+  input logic [TagWidth-1:0] ingress_tag;
+  input frame_t frame_status;
+
   // Context controller
   input ctxs_t context_state;
   input shw_t shadow_write;
@@ -61,8 +92,18 @@ module kw_props
   input logic [CountWidth-1:0] inflight_even;
   input logic [CountWidth-1:0] inflight_odd;
 
-  // Message map at E1 and the slot at every stage, E2 to E8
+  // Delineation state of kw_msgsplit and its message map at E1
+  input logic [1:0] split_phase;
+  input logic split_lookup;
+  input logic [MessageOffsetWidth-1:0] split_offset;
   input split_t message_map;
+
+  // Type entry of the E1 slot in kw_extract
+  input logic [MessageOffsetWidth-1:0] trigger_finish;
+  input logic trigger_enable;
+  input logic type_unknown;
+
+  // Slot at every stage, E2 to E8
   input slot_t slot_extract;
   input slot_t slot_instcam;
   input slot_t slot_state;
@@ -78,6 +119,12 @@ module kw_props
   input cnt_align_t count_align;
   input logic record_due;
   input logic retract_due;
+
+  // Frame table of kw_align
+  input logic [Tags-1:0] align_errored;
+  input logic [Tags-1:0] align_sent;
+  input logic align_error_valid;
+  input logic [TagWidth-1:0] align_error_tag;
 
   // Slot fields that every stage passes on unchanged
   typedef struct packed {
@@ -189,6 +236,91 @@ module kw_props
     end
   end
 
+  // Track the trigger descriptor and latest slot offset of the open message at E1 and E2
+  function automatic logic [MessageOffsetWidth-1:0] next_offset(
+      input logic [MessageOffsetWidth-1:0] offset);
+    return offset > MaxOffset - MessageOffsetWidth'(BeatBytes) ? MaxOffset :
+        offset + MessageOffsetWidth'(BeatBytes);
+  endfunction
+
+  logic [MessageOffsetWidth-1:0] split_offset_q;
+  logic [MessageOffsetWidth-1:0] split_finish_q;
+  logic                          split_enable_q;
+  logic                          split_unknown_q;
+  logic                          in_message_q;
+  logic [MessageOffsetWidth-1:0] slot_offset_q;
+  logic [MessageOffsetWidth-1:0] slot_finish_q;
+  logic                          slot_enable_q;
+  logic [MessageOffsetWidth-1:0] open_offset_q;
+  logic [MessageOffsetWidth-1:0] open_finish_q;
+  logic                          open_enable_q;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      split_offset_q  <= '0;
+      split_finish_q  <= '0;
+      split_enable_q  <= 1'b0;
+      split_unknown_q <= 1'b0;
+      in_message_q    <= 1'b0;
+      slot_offset_q   <= '0;
+      slot_finish_q   <= '0;
+      slot_enable_q   <= 1'b0;
+      open_offset_q   <= '0;
+      open_finish_q   <= '0;
+      open_enable_q   <= 1'b0;
+    end else begin
+      if (message_map.valid) split_offset_q <= message_map.offset;
+      if (message_map.valid && message_map.first) begin
+        split_finish_q  <= trigger_finish;
+        split_enable_q  <= trigger_enable;
+        split_unknown_q <= type_unknown;
+      end
+      in_message_q  <= split_phase == PhaseMessage && !split_lookup;
+      slot_offset_q <= message_map.offset;
+      slot_finish_q <= trigger_finish;
+      slot_enable_q <= trigger_enable;
+      if (slot_extract.valid) open_offset_q <= slot_offset_q;
+      if (slot_extract.valid && slot_extract.first) begin
+        open_finish_q <= slot_finish_q;
+        open_enable_q <= slot_enable_q;
+      end
+    end
+  end
+
+  logic                        open_trigger;
+  logic [MessageOffsetWidth:0] open_window_end;
+  logic [   SequenceWidth-1:0] pending;
+
+  assign open_trigger = !open_slot_q.no_model && !open_slot_q.unknown_type && open_enable_q;
+  assign open_window_end = {1'b0, open_offset_q} + (MessageOffsetWidth + 1)'(BeatBytes);
+  assign pending = SequenceWidth'(message_map.first) + SequenceWidth'(slot_extract.first) +
+      SequenceWidth'(open_q && !outcome_seen_q);
+
+  // Every message in flight is open at E1, or has its last slot in a stage or in retirement
+  function automatic logic [CountWidth-1:0] last_of(input slot_t slot, input logic context_id);
+    return CountWidth'(slot.valid && slot.last && slot.context_id == context_id);
+  endfunction
+
+  logic [1:0][CountWidth-1:0] flight;
+
+  for (genvar c = 0; c < 2; c++) begin : g_flight
+    assign flight[c] = CountWidth'(split_open_q && split_context_q == 1'(c)) + last_of(
+        slot_extract, 1'(c)
+    ) + last_of(
+        slot_instcam, 1'(c)
+    ) + last_of(
+        slot_state, 1'(c)
+    ) + last_of(
+        slot_feature, 1'(c)
+    ) + last_of(
+        slot_binner, 1'(c)
+    ) + last_of(
+        slot_leaf, 1'(c)
+    ) + last_of(
+        slot_tree, 1'(c)
+    ) + CountWidth'(retire.retire && retire.context_id == 1'(c));
+  end
+
   // Port events at E9
   kw_record_t                     record;
   logic                           outcome_record;
@@ -244,6 +376,39 @@ module kw_props
     end
   end
 
+  // Count the frames started on s_axis and delay their first beats to the port edge
+  logic                                  transfer;
+  logic                                  first_beat;
+  logic                                  in_frame_q;
+  logic [FrameWidth-1:0]                 started_q;
+  logic [ CFG.latency:1]                 first_history;
+  logic [           2:1][FrameWidth-1:0] started_history;
+  logic                                  frame_recorded_q;
+  logic [FrameWidth-1:0]                 align_frame;
+
+  assign transfer   = s_axis_tvalid && s_axis_tready;
+  assign first_beat = transfer && !in_frame_q;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      in_frame_q       <= 1'b0;
+      started_q        <= '0;
+      first_history    <= '0;
+      started_history  <= '0;
+      frame_recorded_q <= 1'b0;
+    end else begin
+      if (transfer) in_frame_q <= !s_axis_tlast;
+      if (first_beat) started_q <= started_q + 1'b1;
+      first_history   <= {first_history[CFG.latency-1:1], first_beat};
+      started_history <= {started_history[1], started_q};
+      if (first_history[CFG.latency]) frame_recorded_q <= outcome_record;
+      else if (outcome_record) frame_recorded_q <= 1'b1;
+    end
+  end
+
+  // Frame whose first beat kw_align has seen last
+  assign align_frame = started_history[2] - 1'b1;
+
   // Fixed latency
   a_latency_outcome :
   assert property (@(posedge clk) disable iff (!reset_n)
@@ -285,6 +450,226 @@ module kw_props
   a_one_port_event :
   assert property (@(posedge clk) disable iff (!reset_n) !(record_due && retract_due))
   else $error("kw_props: a record and a retract due at one edge");
+
+  // Frame tags from the beat to the port
+  a_ingress_first_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) ingress_first == !$past(
+      in_frame_q
+  ))
+  else $error("kw_props: kw_ingress expects a first beat inside a frame, or none outside");
+
+  a_ingress_tag_per_frame :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) ingress_tag == TagWidth'($past(
+      started_q
+  )) - 1'b1)
+  else $error("kw_props: kw_ingress tag does not count the frames");
+
+  a_ingress_payload_in_frame :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      ingress_first |-> !ingress_live && !ingress_start)
+  else $error("kw_props: kw_ingress has a live payload outside a frame");
+
+  a_frame_status_pulses :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) frame_status.start == $past(
+      first_beat, 2
+  ) && frame_status.finish == $past(
+      transfer && s_axis_tlast, 2
+  ) && frame_status.fcs_error == $past(
+      transfer && s_axis_tlast && s_axis_tuser[0], 2
+  ))
+  else $error("kw_props: frame status not 2 cycles after its beat");
+
+  a_frame_status_tag :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) $past(
+      started_q
+  ) != '0 |-> frame_status.tag == TagWidth'($past(
+      started_q
+  )) - 1'b1)
+  else $error("kw_props: frame status tag is not the tag of the latest frame");
+
+  a_split_inside_payload :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      split_phase != PhaseIdle || split_lookup |-> ingress_live)
+  else $error("kw_props: kw_msgsplit holds a header or message outside a live payload");
+
+  a_split_message_tag :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      split_phase == PhaseMessage && !split_lookup |-> message_map.tag == ingress_tag)
+  else $error("kw_props: an open message has another tag than its frame");
+
+  a_map_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) message_map.valid |-> $past(
+      transfer, 2
+  ) && message_map.tag == TagWidth'($past(
+      frame_q, 2
+  )))
+  else $error("kw_props: an E1 slot without the tag of its beat's frame");
+
+  a_extract_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid |-> $past(
+      transfer, 3
+  ) && slot_extract.tag == TagWidth'($past(
+      frame_q, 3
+  )))
+  else $error("kw_props: an E2 slot without the tag of its beat's frame");
+
+  a_instcam_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_instcam.valid |-> $past(
+      transfer, 4
+  ) && slot_instcam.tag == TagWidth'($past(
+      frame_q, 4
+  )))
+  else $error("kw_props: an E3 slot without the tag of its beat's frame");
+
+  a_state_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_state.valid |-> $past(
+      transfer, 5
+  ) && slot_state.tag == TagWidth'($past(
+      frame_q, 5
+  )))
+  else $error("kw_props: an E4 slot without the tag of its beat's frame");
+
+  a_feature_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_feature.valid |-> $past(
+      transfer, 6
+  ) && slot_feature.tag == TagWidth'($past(
+      frame_q, 6
+  )))
+  else $error("kw_props: an E5 slot without the tag of its beat's frame");
+
+  a_binner_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_binner.valid |-> $past(
+      transfer, 7
+  ) && slot_binner.tag == TagWidth'($past(
+      frame_q, 7
+  )))
+  else $error("kw_props: an E6 slot without the tag of its beat's frame");
+
+  a_leaf_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_leaf.valid |-> $past(
+      transfer, 8
+  ) && slot_leaf.tag == TagWidth'($past(
+      frame_q, 8
+  )))
+  else $error("kw_props: an E7 slot without the tag of its beat's frame");
+
+  a_tree_tag_of_beat :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_tree.valid |-> $past(
+      transfer, 9
+  ) && slot_tree.tag == TagWidth'($past(
+      frame_q, 9
+  )))
+  else $error("kw_props: an E8 slot without the tag of its beat's frame");
+
+  // Frame table of kw_align
+  a_align_error_marked :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+      align_error_valid |-> align_errored[align_error_tag] && align_error_tag == TagWidth'($past(
+      frame_q, 3
+  )))
+  else $error("kw_props: an errored frame not marked in kw_align");
+
+  a_align_sent_when_old :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+      started_history[2] != '0 && align_sent[TagWidth'(align_frame)] |->
+      first_history[CFG.latency-1:3] == '0)
+  else $error("kw_props: kw_align marks a record of a frame younger than L");
+
+  a_align_sent_after_start :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+      started_history[2] == '0 |-> align_sent == '0)
+  else $error("kw_props: kw_align marks a record before the first frame");
+
+  a_align_sent_recorded :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+      started_history[2] != '0 && first_history[CFG.latency-1:3] == '0 |->
+      align_sent[TagWidth'(align_frame)] == (outcome_record ||
+                                            (!first_history[CFG.latency] && frame_recorded_q)))
+  else $error("kw_props: kw_align record mark differs from the records on the port");
+
+  // Message structure
+  a_ingress_end_in_beat :
+  assert property (@(posedge clk) disable iff (!reset_n) ingress_end_count <= ($clog2(
+      BeatBytes
+  ) + 1)'(BeatBytes))
+  else $error("kw_props: kw_ingress payload end past the beat");
+
+  a_finish_written :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      message_map.valid && !message_map.no_model && !type_unknown && trigger_enable |->
+      trigger_finish <= LastFinish)
+  else $error("kw_props: a trigger descriptor ends past any offset a shadow write stores");
+
+  a_open_follows_split :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      split_open_q == (slot_extract.valid ? !slot_extract.last : open_q) &&
+      split_offset_q == (slot_extract.valid ? slot_offset_q : open_offset_q))
+  else $error("kw_props: the open message at E2 is not the one at E1 a cycle before");
+
+  a_open_matches_split :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      !message_map.first && !slot_extract.first |->
+      open_slot_q.message_sequence == message_map.message_sequence &&
+      open_slot_q.context_id == message_map.context_id && open_slot_q.tag == message_map.tag &&
+      open_slot_q.swap == message_map.swap && open_slot_q.no_model == message_map.no_model &&
+      open_slot_q.unknown_type == (!message_map.no_model && split_unknown_q) &&
+      open_finish_q == split_finish_q && open_enable_q == split_enable_q)
+  else $error("kw_props: the E2 message differs from the E1 message");
+
+  a_split_entry_held :
+  assert property (@(posedge clk) disable iff (!reset_n) in_message_q |->
+      trigger_finish == split_finish_q && trigger_enable == split_enable_q &&
+      type_unknown == split_unknown_q)
+  else $error("kw_props: the type entry changed inside a message");
+
+  a_split_offset_steps :
+  assert property (@(posedge clk) disable iff (!reset_n) message_map.valid && !message_map.first |->
+      message_map.offset == next_offset(
+      split_offset_q
+  ))
+  else $error("kw_props: a slot offset does not follow the message's previous slot");
+
+  a_split_offset_next :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      split_phase == PhaseMessage && !split_lookup |->
+      split_offset == next_offset(
+      message_map.valid ? message_map.offset : split_offset_q
+  ))
+  else $error("kw_props: kw_msgsplit offset does not follow the message's latest slot");
+
+  a_open_trigger_place :
+  assert property (@(posedge clk) disable iff (!reset_n) open_q |-> (outcome_seen_q ?
+      open_trigger && {1'b0, open_finish_q} < open_window_end :
+      !open_trigger || {1'b0, open_finish_q} >= open_window_end))
+  else $error("kw_props: the trigger of an open message is on the wrong side of its latest slot");
+
+  a_outcome_pending :
+  assert property (@(posedge clk) disable iff (!reset_n) outcome_any_q ?
+      accept.next_sequence - 1'b1 - outcome_sequence_q == pending :
+      accept.next_sequence == pending)
+  else $error("kw_props: accepted messages without an outcome are not the newest ones");
+
+  a_open_sequence_latest :
+  assert property (@(posedge clk) disable iff (!reset_n) open_q |->
+      open_slot_q.message_sequence == accept.next_sequence - 1'b1 -
+      SequenceWidth'(message_map.first))
+  else $error("kw_props: the open E2 message is not the newest accepted");
+
+  // Messages in flight
+  a_split_open_message :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      (message_map.valid ? !message_map.last : split_open_q) ==
+      (split_phase == PhaseMessage && !split_lookup))
+  else $error("kw_props: the open message at E1 differs from the state of kw_msgsplit");
+
+  a_split_context_held :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      message_map.first || message_map.context_id == split_context_q)
+  else $error("kw_props: a later slot at E1 has another context than its message");
+
+  a_count_in_flight :
+  assert property (@(posedge clk) disable iff (!reset_n) count_q == flight)
+  else $error("kw_props: messages in flight are not open at E1 or in a stage");
 
   // Front end
   a_slot_three_after_beat :
@@ -548,31 +933,47 @@ endmodule
 bind kw_top kw_props #(
     .CFG(CFG)
 ) u_props (
-    .clk             (clk),
-    .reset_n         (reset_n),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tlast    (s_axis_tlast),
-    .s_axis_tuser    (s_axis_tuser),
-    .context_state   (context_state),
-    .shadow_write    (shadow_write),
-    .accept          (accept),
-    .retire          (retire),
-    .controller_state(u_ctx.state),
-    .inflight_even   (u_ctx.inflight[0]),
-    .inflight_odd    (u_ctx.inflight[1]),
-    .message_map     (message_map),
-    .slot_extract    (slot_extract),
-    .slot_instcam    (slot_instcam),
-    .slot_state      (slot_state),
-    .slot_feature    (slot_feature),
-    .slot_binner     (slot_binner),
-    .slot_leaf       (u_tree.slot_leaf_q),
-    .slot_tree       (slot_tree),
-    .feature_context (u_feature.context_e3),
-    .m_dec_valid     (m_dec_valid),
-    .m_dec_data      (m_dec_data),
-    .count_align     (count_align),
-    .record_due      (u_align.record_valid),
-    .retract_due     (u_align.retract_valid)
+    .clk              (clk),
+    .reset_n          (reset_n),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tready    (s_axis_tready),
+    .s_axis_tlast     (s_axis_tlast),
+    .s_axis_tuser     (s_axis_tuser),
+    .ingress_first    (u_ingress.first_q),
+    .ingress_live     (u_ingress.live_q),
+    .ingress_start    (u_ingress.start_q),
+    .ingress_end_count(u_ingress.end_count_q),
+    .ingress_tag      (u_ingress.tag_q),
+    .frame_status     (frame_status),
+    .context_state    (context_state),
+    .shadow_write     (shadow_write),
+    .accept           (accept),
+    .retire           (retire),
+    .controller_state (u_ctx.state),
+    .inflight_even    (u_ctx.inflight[0]),
+    .inflight_odd     (u_ctx.inflight[1]),
+    .split_phase      (u_msgsplit.phase_q),
+    .split_lookup     (u_msgsplit.lookup_q),
+    .split_offset     (u_msgsplit.offset_q),
+    .message_map      (message_map),
+    .trigger_finish   (u_extract.trigger_desc.finish),
+    .trigger_enable   (u_extract.trigger_desc.enable),
+    .type_unknown     (u_extract.slot_entry.unknown),
+    .slot_extract     (slot_extract),
+    .slot_instcam     (slot_instcam),
+    .slot_state       (slot_state),
+    .slot_feature     (slot_feature),
+    .slot_binner      (slot_binner),
+    .slot_leaf        (u_tree.slot_leaf_q),
+    .slot_tree        (slot_tree),
+    .feature_context  (u_feature.context_e3),
+    .m_dec_valid      (m_dec_valid),
+    .m_dec_data       (m_dec_data),
+    .count_align      (count_align),
+    .record_due       (u_align.record_valid),
+    .retract_due      (u_align.retract_valid),
+    .align_errored    (u_align.errored_q),
+    .align_sent       (u_align.sent_q),
+    .align_error_valid(u_align.error_valid_q),
+    .align_error_tag  (u_align.error_tag_q)
 );

@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 26
+prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 24
 
@@ -18,7 +18,7 @@ hierarchy -top kw_top
 proc
 flatten
 delete -port kw_top/o:*
-cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit
+cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit w:key_request w:lane_select w:field_lanes
 opt_clean
 prep -top kw_top
 

@@ -148,10 +148,11 @@ its severity, the fix now in the design and the test or run that covers it. Test
      - A record and a retract due on the same edge. ``kw_align`` sends the retract and the record is
        lost while it is still counted as a decision.
      - high
-     - None needed. A frame must span at least 11 beats before any of its records can leave by
-       E + 4, so the record due at E + 4 is one of the frame's own and is suppressed. The proof of
-       this holds to a bound only.
-     - ``retract``, ``random``, proof ``link`` of ``make formal`` (bounded, depth 26)
+     - None needed. A record due at E + 4 has its beat at E - 6. If that beat is in the errored
+       frame, the record is suppressed. Otherwise the frame started after E - 6, none of its
+       records has left and no retract is due. The proof ``link`` shows this for runs of any
+       length.
+     - ``retract``, ``random``, proof ``link`` of ``make formal`` (k-induction, depth 12)
 
 The review estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the 2.78 ns
 period. These stages are synthesized and timed per unit (``make synth-unit``).

@@ -95,7 +95,7 @@ list (50 in all).
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps (a fresh model every 50th) with 993,408 messages, each with its record, none lost and each with its context, L = 10, spread 0, run once on the CI build of this RTL in 2,919 s; `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 46 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 bins of the 15 covergroups hit, and the CI list reaches all 944 points that the whole list reached (`score_limits` adds none). `make coverage-ci` in the `.ci/run` below gave the same figures |
-| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 41 properties pass, 30 by k-induction and 11 to a stated bound (depth 20 or 26), and all 11 cover points are reached, in 153 s in the `.ci/run` below. The pipeline and context proofs assume a well-formed slot stream and no record at a retract edge, which the bounded proofs `messages` (depth 20) and `link` (depth 26) check only to their bounds. The scope of each proof is in the test plan |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 79 properties pass, all by k-induction, and all 13 cover points are reached, in 68 s (`make formal FORMAL_JOBS=2` on an 8-core machine shared with layout jobs). Every assumption of the pipeline and context proofs is proved by another proof. The proof `messages` also assumes that a known type's trigger ends at or before byte 262, which every shadow write keeps (see Known issues). The scope of each proof is in the test plan |
 | The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed and rows 4 and 21 proved equivalent with eqy on a copy of the changed expression at the unit's widths (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 521 s. Rows 13, 19 and 31 are killed by a test other than the one first named, after surviving it (see Known issues). Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | This RTL and testbench: every step passed in 2,920 s with `NPROC=4`, on an 8-core machine running two detailed routes and a global route beside it: lint, elab 99 s, full-size testbench build 659 s, 50 tests, proofs 153 s, coverage 462 s, mutants 521 s. That is not a measure of the target. The last run with all 8 cores took 1,610 s (26.8 minutes) on an earlier commit of the same RTL, before `score_limits` (153 s of one test job) was added, with one two-thread layout beside it. On 2 cores (`taskset -c 0,1`) an earlier run took 4,774 s (79.6 minutes), with elab then at the layout build, about a minute shorter |
@@ -281,7 +281,6 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |
-| Record and retract on one edge | If a record and a retract fell due on the same edge, `kw_align` would send the retract and lose the record while counting it. The design argues that this cannot happen (design review row 18), and the proof `link` holds it to depth 26 only. |
-| `kw_ctx` in-flight counter | Its 8-bit count of a context's messages in flight does not saturate. The proof `context` assumes fewer than 255 messages in flight, which the pipeline depth and the 8 messages per datagram keep far away. |
 | Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Coverage is measured at `KW_CFG_SMALL`, so the tree and comparator instances beyond its 2 trees and 64 comparators are not measured. |
 | Sell threshold at the highest score | `score_limits` sets buy thresholds at the lowest score and sell thresholds at the highest, with scores saturated at both ends and on and next to each limit. A score at the highest value meets every buy threshold, so buy wins and a sell threshold there can never change an action. A fault in the sell half of the folded threshold compare of `kw_tree` for that case alone would not show at the ports, and only its assertion checks it. |
+| Trigger end of an unwritten descriptor | A shadow write stores a descriptor end of at most byte 262, and the proof `messages` assumes that. A descriptor that has not been written since power-up could hold an end of 511, and then the trigger of a message of about 500 bytes or more would fire in every slot once the slot offset saturates. The CRC scan does not see the ninth bit of the end, because the readback returns the offset in 8 bits. The loading sequence of the interface specification writes every word of the shadow copy before `CTX_ARM`, which rules this out, and the assertion `a_finish_written` checks it in simulation. |

@@ -10,10 +10,11 @@
 # dropping a stage. Synthesis merges flops with the same input and may name a flop after another
 # net that it drives, so a pattern names a register that keeps its own name, and * stands for a
 # unit whose registers are all loaded at one edge. kw_feature names its stage registers by edge
-# (value_e5), and a registered output is matched by its port name. A port that carries fields of
-# two edges (split_o) is counted at the earlier one. kw_front is the three front-end units
-# synthesized together. Its registers are named by instance, except the output registers of
-# kw_extract, which take the names of the kw_top nets that they drive.
+# (value_e5), and a registered output is matched by its port name. The leaf registers of kw_tree
+# take the name of the first carry-save row (csa_row), which they drive without logic. A port that
+# carries fields of two edges (split_o) is counted at the earlier one. kw_front is the three
+# front-end units synthesized together. Its registers are named by instance, except the output
+# registers of kw_extract, which take the names of the kw_top nets that they drive.
 set kw_stage_map {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
@@ -43,8 +44,8 @@ set kw_stage_map {
                u_state_ram.*/waddr_in* u_state_ram.*/wen_in} {}
   E7 kw_binner {} {bin_o* slot_o*}
   E7 kw_node {*bank_even_q* *bank_odd_q*} {}
-  E7 kw_tree {leaf_q* slot_leaf_q*} {}
-  E8 kw_tree {sum_q* carry_q* slot_o*} {}
+  E7 kw_tree {csa_row* slot_leaf_q*} {}
+  E8 kw_tree {*sum_q* *carry_q* buy_floor_q* sell_ceiling_q* slot_o*} {}
   E9 kw_tree {} {slot_o*}
   E9 kw_align {m_dec_valid* m_dec_data*} {}
   E10 kw_align {} {m_dec_valid m_dec_data*}

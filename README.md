@@ -116,8 +116,10 @@ that they drive, as `syn/kw.sdc` states. The timing is before placement (ideal c
 load), and only data pins and outputs are checked, because the reset net is not buffered yet.
 `scripts/synth_table.py` prints a unit's figures and its slack per stage edge.
 
-The figures below come from `make synth-unit` runs of each unit on a machine shared with other
-jobs. Where the RTL changed after the run, the table says how.
+The figures below come from `make synth-unit UNIT=<unit>` runs on this RTL, one unit at a time on a
+machine shared with layout jobs. Every unit but `kw_binner` was run again on this RTL and gave the
+same figures as before, except `kw_node` (its node walk is now a loop) and `kw_tree` (its side of
+the node to tree crossing is now 1,000 ps). `kw_binner` comes from an earlier run on the same RTL.
 
 | Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) | RTL |
 |---|---:|---:|---:|---:|---|
@@ -129,8 +131,8 @@ jobs. Where the RTL changed after the run, the table says how.
 | `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
 | `kw_feature` | 135,840 | 5,146 | 14,235 | +938.1 | current |
 | `kw_binner` | 1,399,247 | 60,998 | 148,077 | +711.9 | current (the generate form of each row's comparators gave 1,404,911 cells and +716.4 ps) |
-| `kw_node` | 1,084,714 | 48,428 | 122,745 | +128.0 | the same logic with each tree's node walk as generate scopes; the loop that replaced it was not synthesized here |
-| `kw_tree` | 503,284 | 66,506 | 61,614 | +858.0 | current |
+| `kw_node` | 1,087,434 | 48,428 | 124,105 | +538.5 | current (5.5 min, 4.0 GB, most of it OpenSTA on the flat netlist) |
+| `kw_tree` | 503,284 | 66,506 | 61,614 | +468.0 | current (20 min, 1.9 GB) |
 | `kw_align` | 22,803 | 3,856 | 3,052 | +719.8 | current |
 | `kw_ctx` | 4,863 | 511 | 676 | +1,624.0 | current |
 | `kw_csr` | 15,084 | 2,725 | 2,185 | +1,558.0 | current |
@@ -139,16 +141,22 @@ Per stage edge, the slack of the paths that end there:
 
 | Edge | Worst setup slack (ps) | Unit and path |
 |---|---:|---|
-| E1 | +1,089.9 | `kw_front`, type entry registers of `kw_extract` (`kw_extract` alone +775.8) |
+| E0 | +2,144.0 | `kw_ingress`, `s_axis_tvalid` to its capture flop, with no logic between (the data, keep, last and user bits +2,157.6) |
+| E1 | +1,089.9 | `kw_front`, type entry registers of `kw_extract` (alone: `kw_msgsplit` +723.1 from the payload end crossing, `kw_extract` +775.8) |
 | E2 | +1,053.5 | `kw_front`, field overflow count of `kw_extract` (`kw_extract` alone: field overflow count +682.7, lane selects +979.1) |
 | E3 | +397.1 | `kw_state`, the state RAM side of the CAM crossing (the `kw_instcam` side has +508.4) |
-| E4 | +1,266 | `kw_feature`, field minus offset |
-| E5 | +1,177 | `kw_feature`, feature values (`kw_binner` lane selects +1,624) |
+| E4 | +1,265.9 | `kw_feature`, field minus offset (`kw_state` +1,352.8) |
+| E5 | +1,176.9 | `kw_feature`, feature values (`kw_state` +1,277.5; the `kw_binner` lane selects were not timed in its last run) |
 | E6 | +711.9 | `kw_binner`, bins per feature |
-| E7 | +128.0 | `kw_node` side of the node to tree crossing (`dirs_t`, half the period); the node banks +1,497 and `kw_tree` alone +858.0 |
-| E8 | +1,768.5 | `kw_tree`, carry-save sum with the action thresholds |
+| E7 | +468.0 | `kw_tree` side of the node to tree crossing (`dirs_t`, 1,000 ps), through the leaf select to the leaf registers. The `kw_node` side (1,780 ps) has +538.5 and the node banks +1,516.7 |
+| E8 | +1,768.5 | `kw_tree`, carry-save sum with the action thresholds (the threshold sums of each instrument) |
 | E9 | +719.8 | `kw_align`, from the `score_t` crossing to the port register (`kw_tree`'s side +983.5) |
-| E10 | +719.8 | `kw_align` port register |
+| E10 | +2,005.0 | `kw_align`, from the port register to `m_dec_data` |
+
+The `kw_node` side of the crossing is timed with the context id of `slot_i` driven ideally, as
+every input port is. That bit reaches 96 loads, three per tree. Driven by one `BUFx12f` the side
+keeps +421.9 ps, and by one `BUFx2` it drops to -56.4 ps, so the crossing relies on the layout of
+the whole block buffering that net, which no layout here shows at the shipped size.
 
 ### Layout
 
@@ -274,8 +282,7 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
 | CI time | The last 2-core figure (4,774 s) and the last 8-core figure (1,610 s) come from runs before `score_limits` was added and before `make elab` moved to the shipped size, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside layout jobs (2,920 s). |
 | `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner` and `kw_tree` pass. `kw_state` meets hold and setup at global route after the hold check that now follows it, but was not routed (third attempt; its second missed hold by 23.4 ps at global route). `kw_node` meets setup and hold at global route with the new split of `dirs_t` but has 2,296 pins over the slew limit that `repair_design` does not repair, and was not routed (second attempt; the first missed setup by 54.0 ps). `kw_instcam` (second attempt) and `kw_extract` (first attempt) were stopped in detailed routing when their run time ran out, with no negative slack at global route. So `make pnr` without `UNIT=` fails. |
-| Node to tree crossing margin | The split of `dirs_t` in `syn/kw.sdc` moved 390 ps from `kw_tree` to `kw_node` after `kw_node` missed the even split by 36.9 ps at the reduced layout build. With it, `kw_node` has +47.7 ps at global route at the reduced build (one tree) and the routed `kw_tree` +299.2 ps. The shipped-size synthesis figures (+128.0 ps for `kw_node`, +858.0 ps for `kw_tree`) were timed with the even split and have not been repeated, and the reduced build says little about the context id fanout of 32 trees. If the shipped size runs short, `kw_node_tree` can compute the directions of both contexts and select by context at the end, at about twice the node compare logic. |
-| Synthesis of the loop form of `kw_node_tree` | `kw_node_tree` was rewritten from generate scopes into a loop for the simulator after its synthesis run. The loop unrolls into the same per-node logic, but the `kw_node` figures in the synthesis table come from the generate form. `kw_binner_group` went through the same rewrite and was synthesized again in its loop form (the table's figure). |
+| Node to tree crossing margin | At the shipped size before placement the `kw_node` side of `dirs_t` has +538.5 ps and the `kw_tree` side +468.0 ps (`make synth-unit`), both with the context id of `slot_i` driven ideally. It fans out to 96 loads, and with a `BUFx2` driving it the `kw_node` side would be -56.4 ps. Only the reduced layout build (one tree) has been laid out, so the buffering of that net at 32 trees is not shown by any layout. |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,380 to 1,400 ps between the two units. Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
 | Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
 | Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |

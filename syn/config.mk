@@ -25,6 +25,14 @@ export SYNTH_HDL_FRONTEND :=
 endif
 export ADDER_MAP_FILE :=
 
+# kw_node pads the bins of its features to 32 feature codes with zeros, which enter the kept
+# kw_node_tree through its ports. Mapped without those constants, about half of the unit's cells
+# selected and compared constant bins, fed from tie cells. Timing sees such nets as constant and
+# repair_design skips a constant driver, which left 2,249 pins over the slew limit after placement.
+# Constants are therefore propagated into the kept blocks of kw_node before mapping.
+KW_OPT_HIER_kw_node = 1
+export SYNTH_OPT_HIER = $(KW_OPT_HIER_$(KW_UNIT))
+
 # RAM tiles
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib

@@ -26,7 +26,8 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
    * - ``kw_feature_draw``
      - one feature: enable, descriptor among those a type enables, state word, shift, offset, and
        its run in the pool (length, unused stretch before it, sorted thresholds), placed in a
-       shuffled feature order
+       shuffled feature order. With the feed option ``spread_pool`` it leaves one comparator for
+       each feature placed after it
    * - ``kw_tree_draw``
      - the 63 nodes and 64 leaves of one tree
    * - ``kw_type_rules``
@@ -221,7 +222,9 @@ Tests
        datagrams, other EtherTypes, double tags, other protocols, runts, padding, truncated
        datagrams, short remnants, ninth messages, short lengths, FCS errors, CAM misses, unknown
        types, flagged passes, messages without key; three seeds, one with a framing of a one-byte
-       length field
+       length field. The pool keeps one comparator for every feature placed after the current one,
+       so that most features have thresholds at the reduced builds and unsigned fields with the top
+       bit set move bins
      - every discard reason, every outcome
    * - ``header_limits``
      - a two-byte little-endian length field at offset 15, whose second byte is read as 0, and a
@@ -262,13 +265,17 @@ Tests
      - short remnant rejected
    * - ``lane_alignment``
      - a 31-byte message with two-byte fields ending at 12, 14, 26, 28 and 30 (trigger), each
-       feeding two features, at alignments 0 and 1 of a shared beat; equal scores
+       feeding three features, at alignments 0 and 1 of a shared beat; equal scores. The beat of
+       the last three fields holds nine features, one more than its lanes, so the highest of them
+       is missing and counted in ``FEATURE_OVERFLOW`` at both alignments
      - feature lanes per beat
    * - ``cam_miss``, ``unknown_type``
      - a third of the messages miss the CAM or carry an unknown type code
      - drop counters
    * - ``same_instrument``
-     - one instrument only, messages of 12 lengths back to back
+     - one instrument only, messages of 12 lengths back to back. Every second datagram commits
+       another ``INST_CAM`` entry, with a random key, valid bit and ``CLEAR_STATE``, while its
+       messages are in flight, which must neither discard nor clear their updates
      - state forwarding at every spacing
    * - ``saturation``
      - offsets, shifts and thresholds that saturate features at both ends, bias near the score
@@ -1023,20 +1030,24 @@ before any run. A row leaves it only if it does not build or its line is gone, a
 only adds rows. Rows 1 to 30 were drawn with seed 1 and rows 31 to 33 with seed 2. Rows 7, 13, 25
 and 29 were moved to ``registers`` and ``lane_alignment`` before the commit.
 
-Rows 13, 19 and 31 survived their first tests and are now killed by other tests, to which their
-rows were changed after the run. This breaks the rule above, and the first tests were not
-strengthened, so each of them still misses its row's fault.
+Rows 13, 19 and 31 survived their first tests. Each of those tests was then strengthened to reach
+its row's fault, and each row names its first test again.
 
-* Row 13 (a ninth feature granted a lane in ``kw_feature.sv``) survived ``lane_alignment``, which
-  never has more than six features in a beat. ``saturation`` kills it.
+* Row 13 (a ninth feature granted a lane in ``kw_feature.sv``) survived ``lane_alignment`` when
+  the test had at most six features in a beat. The test now puts nine features in one beat, and
+  the lane order assertion of ``kw_feature`` stops it.
 * Row 19 (unsigned fields sign-extended in ``kw_extract.sv``) survived ``random`` at seed 1,
-  because at the reduced build few features have thresholds, so the changed values rarely move a
-  bin. ``saturation`` kills it.
-* Row 31 (the CAM commit compare of ``kw_state.sv`` inverted) survived ``same_instrument``, which
-  makes no ``INST_CAM`` commit during traffic. ``cam_rewrite`` kills it through the stale-flag
-  assertion of ``kw_state``.
+  because at the reduced build a few long runs took the whole pool, so few features had thresholds
+  and the changed values rarely moved a bin. With ``spread_pool`` most features have thresholds,
+  and the first record that depends on such a field differs.
+* Row 31 (the CAM commit compare of ``kw_state.sv`` inverted) survived ``same_instrument`` when the
+  test made no ``INST_CAM`` commit during traffic. The test now commits other entries while its
+  messages are in flight, and the stale-flag assertion of ``kw_state`` stops it.
 
-``saturation`` and ``cam_rewrite`` pass on the unmodified build.
+Rows 13 and 31 are found by the design's assertions alone. With ``+NO_RTL_ASSERT``,
+``lane_alignment`` and ``same_instrument`` pass on these mutants, as ``saturation`` and
+``cam_rewrite`` do, so no record or counter of these tests shows either fault. ``lane_alignment``
+repeats one message, so each tree takes one path, and row 13 does not change it.
 
 Running
 ~~~~~~~
@@ -1172,10 +1183,9 @@ load (11 to 25) took 178 s to 253 s per mutant build.
 Results
 ~~~~~~~
 
-Rows 1 to 30 of the first table were run on their own copies, and rows 31 to 33 have run only in
-the guarded build. Rows 1 to 27 ran in an earlier ``scripts/mutants.py run --jobs 3``, in which
-rows 13 and 19 survived, and rows 13, 19 and 28 to 30 ran in
-``make mutants MUTANT='13 19 28 29 30' MUTANT_JOBS=2``.
+Rows 1 to 31 have run on their own copies, and rows 32 and 33 only in the guarded build. Rows 1 to
+27 ran in an earlier ``scripts/mutants.py run --jobs 3``, in which rows 13 and 19 survived, and rows
+13, 19 and 28 to 30 ran in ``make mutants MUTANT='13 19 28 29 30' MUTANT_JOBS=2``.
 
 Rows 3, 11 and 30 then left the table, because their lines in ``kw_binner.sv`` are gone. The
 comparator pool moved into ``kw_binner_group.sv`` and was rewritten as loops. Rows 31 to 33 were
@@ -1183,19 +1193,26 @@ drawn in their place with ``scripts/mutants.py draw --count 3 --seed 2``. The gu
 the 30 rows of the current table, row 26 on its own copy, and row 31 survived ``same_instrument``
 there. A later guarded run killed row 31 with ``cam_rewrite``.
 
-For each of the 27 rows that ran both ways, the guarded verdict equals the own-copy verdict. The
-failure messages of rows 1, 7, 13, 14, 15, 23, 25 and 29 differ between the two runs, because the
-RTL changed in between. The assertion lines moved, row 1 is now stopped by an assertion of
-``kw_ingress.sv`` instead of a record mismatch, and row 7 fails on another expected ``SHADOW``
-word. 28 rows are killed, and rows 4 and 21 survive and are proved equivalent by eqy (see the
-notes in the table). No row is waived. ``dv/mutants/results_guarded.tsv`` still holds rows 3, 11
-and 30 from the guarded run before they left, because the script keeps the results of rows that a
-run does not select.
+After ``lane_alignment``, ``random`` and ``same_instrument`` were strengthened, rows 13, 19, 26
+and 31 ran on their own copies in ``make mutants MUTANT='13 19 26 31' MUTANT_JOBS=1 NPROC=2``, and
+rows 13, 19 and 31 were killed by their first tests. Because ``random`` now draws another model,
+every row but 26 also ran again in one guarded build (``scripts/mutants.py guarded --jobs 2`` with
+the 29 row numbers).
+
+In the last guarded run, each of the 27 rows that also has an own-copy result got the same verdict
+as on its own copy. The failure messages of rows 1, 5, 7, 14, 15, 23, 25 and 29 differ between the
+two runs, because the RTL and the properties of ``dv/formal/kw_props.sv`` changed in between. The
+assertion lines moved, row 1 is now stopped by an assertion of ``kw_ingress.sv`` instead of a record
+mismatch, row 15 by a property of ``kw_props.sv`` instead of an assertion of ``kw_extract.sv``, and
+row 7 fails on another expected ``SHADOW`` word. Row 2 fails on another image CRC, because
+``random`` draws another model than in its own-copy run. 28 rows are killed, and rows 4 and 21
+survive and are proved equivalent by eqy (see the notes in the table). No row is waived. Row 26 in
+``dv/mutants/results_guarded.tsv`` comes from the earlier guarded run of every row, because the
+script keeps the results of rows that a run does not select.
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` with the line numbers held there, which the
 script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``kw_binner.sv:90``,
-``kw_feature.sv:261``, ``kw_feature.sv:294`` and ``kw_feature.sv:286``. A row's first test is
-given where its row now names another.
+``kw_feature.sv:261``, ``kw_feature.sv:294`` and ``kw_feature.sv:286``.
 
 .. list-table:: Results of ``make mutants``, on own copies and in the guarded build
    :header-rows: 1
@@ -1281,7 +1298,7 @@ given where its row now names another.
      - ``kw_feature.sv:267``
      - control
      - ``lt-to-le``
-     - ``saturation``, first ``lane_alignment``
+     - ``lane_alignment``
      - killed
      - killed
    * - 14
@@ -1323,7 +1340,7 @@ given where its row now names another.
      - ``kw_extract.sv:359``
      - datapath
      - ``and-to-or``
-     - ``saturation``, first ``random``
+     - ``random``
      - killed
      - killed
    * - 20
@@ -1400,8 +1417,8 @@ given where its row now names another.
      - ``kw_state.sv:179``
      - control
      - ``eq-to-ne``
-     - ``cam_rewrite``, first ``same_instrument``
-     - not run
+     - ``same_instrument``
+     - killed
      - killed
    * - 32
      - ``kw_extract.sv:156``

@@ -447,6 +447,8 @@ def gen_random(rng):
     framing = Framing(hdr_len=rng.randrange(0, 20), len_offset=len_offset, len_wide=wide,
                       len_be=rng.randrange(2), len_adjust=rng.randrange(-4, 9), type_offset=type_offset)
     feed = base_feed(rng, n_types=rng.randrange(3, 9), framing=framing)
+    # Give most features thresholds, which a reduced pool otherwise leaves to a few long runs
+    feed.options["spread_pool"] = 1
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     random_frames(prof, 300, kinds=True, fcs_rate=5)
@@ -711,7 +713,10 @@ def gen_lane_alignment(rng):
     feed.types[0] = Layout(0x33, 0, 5, descs)
     feed.insts[5] = 0x0BADCAFE
     feed.options["equal_scores"] = 1
+    # Put three features on each field, so that the beat of the last three fields holds nine
+    # features, one more than its lanes, at both alignments
     feed.options["feat_pairs"] = "0x003e"
+    feed.options["feat_per_desc"] = 3
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     msg = prof.message(0, length=31)
@@ -745,14 +750,28 @@ def gen_same_instrument(rng):
     prof = Profile(rng, feed, stim)
     index, key = sorted(feed.insts.items())[0]
     feed.insts = {index: key & 0xFFFF}
+    others = [i for i in range(256) if i != index]
     for spacing in range(0, 12):
-        for _ in range(6):
+        for count in range(6):
             msgs = []
             for n in range(MAX_MSGS):
                 t = rng.choice(sorted(feed.types))
                 lay = feed.types[t]
                 msgs.append(prof.message(t, length=lay.trigger_end + 1 + spacing))
-            prof.frame(prof.datagram(msgs))
+            body = prof.datagram(msgs)
+
+            # Commit another entry while the datagram's messages are in flight, which must not
+            # discard or clear their updates
+            actions = []
+            if count % 2:
+                start = payload_offset() + prof.framing.hdr_len
+                other_key = rng.randrange(1 << 64)
+                while other_key == feed.insts[index]:
+                    other_key = rng.randrange(1 << 64)
+                first, last = start // BEAT + 1, (start + len(body)) // BEAT - 2
+                actions.append("cam %d %d %d 0x%016x %d %d" % (first, last, rng.choice(others), other_key,
+                                                               rng.randrange(2), rng.randrange(2)))
+            prof.frame(body, actions=actions)
     return feed, stim
 
 

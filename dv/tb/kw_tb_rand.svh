@@ -409,6 +409,8 @@
     function void draw_features(kw_image img);
       bit [15:0] mask = 16'(feed.option("feat_desc_mask", 'hFFFF));
       bit [15:0] pairs = 16'(feed.option("feat_pairs", 0));
+      int unsigned per_desc = feed.option("feat_per_desc", 2);
+      bit spread = feed.option("spread_pool", 0) != 0;
       bit [15:0] usable = 0;
       int unsigned pair_of[Features];
       bit pair_en[Features];
@@ -419,7 +421,7 @@
         for (int t = 0; t < Types; t++) if (mask[d] && feed.layouts[t].used && feed.layouts[t].desc_en[d]) usable[d] = 1;
       for (int b = 0; b < Descs; b++) begin
         if (!pairs[b]) continue;
-        for (int f = 2 * k; f < 2 * k + 2 && f < Features; f++) begin
+        for (int f = per_desc * k; f < per_desc * (k + 1) && f < Features; f++) begin
           pair_of[f] = b;
           pair_en[f] = 1;
         end
@@ -437,6 +439,8 @@
 
       foreach (order[i]) begin
         int unsigned f = order[i];
+        // Keep one comparator for each feature placed after this one, so that every run can have one
+        int unsigned later = spread ? Features - 1 - i : 0;
         kw_feature_draw fd = new();
         fd.rng = rng;
         fd.usable = usable;
@@ -447,7 +451,7 @@
         fd.paired = pairs != 0;
         fd.pair_en = pair_en[f];
         fd.pair_desc = 4'(pair_of[f]);
-        fd.room = Cfg.comparators - cursor;
+        fd.room = Cfg.comparators - cursor > later ? Cfg.comparators - cursor - later : 0;
         fd.longest = Cfg.thresholds;
         fd.draw();
         img.set(ImageFeatureBase + 2 * f, {fd.en, fd.use_state, 3'd0, fd.word, 4'd0, fd.desc, 12'd0, fd.shift});

@@ -53,12 +53,13 @@ KW_UTILIZATION_kw_msgsplit = 20
 KW_UTILIZATION_kw_ctx = 20
 KW_UTILIZATION_kw_ingress = 30
 KW_UTILIZATION_kw_state = 35
-# kw_instcam and kw_extract did not finish detailed routing at 40% and a density of 0.60: after
-# more than three hours 813 and 1,627 violations were left, although global route had no overflow.
-# Global route saw three quarters of every layer as free, while the 64-bit key broadcast to the
-# CAM entries and the byte-window multiplexers of the descriptors fill whole regions. Both units
-# get a lower utilization and density, and global route derates every layer by 0.40, so that it
-# spreads the wiring before the detailed router has to.
+# kw_instcam and kw_extract did not finish detailed routing at 40% and a density of 0.60, with 813
+# and 1,627 violations left after more than three hours and no overflow at global route. Global
+# route filled every allowed M2 track in 6 to 9% of their gcells. Both units get a lower
+# utilization and density, and global route derates every layer by 0.40, to leave the detailed
+# router spare tracks. The wiring comes from the logic: in kw_instcam the commit key, lookup key
+# and key readback buses cross the whole entry array (two thirds of the wire), and in kw_extract
+# the E3 field gather from the 32-byte window takes half of it.
 KW_UTILIZATION_kw_instcam = 25
 KW_UTILIZATION_kw_extract = 25
 KW_DENSITY_kw_instcam = 0.45

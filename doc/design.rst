@@ -372,8 +372,7 @@ registered at E8. ``kw_align`` has 900 ps of the cycle for the action, the recor
 register.
 
 The table gives the worst setup slack of each stage from ``make synth-unit`` (slow corner, 2.78 ns,
-before placement). The ``kw_node`` figure comes from the generate form of ``kw_node_tree``, which
-has since been rewritten as a loop with the same per-node logic.
+before placement) on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -382,11 +381,11 @@ has since been rewritten as a loop with the same per-node logic.
      - Stage
      - Worst slack
    * - ``kw_node``, shipped
-     - E6 to the ``dirs_o`` budget (half a period, as timed then)
-     - 128.0 ps
+     - E6 to the ``dirs_o`` budget (1,780 ps)
+     - 538.5 ps
    * - ``kw_tree``, shipped
-     - ``dirs_i`` to the E7 leaf registers
-     - 858.0 ps
+     - ``dirs_i`` (1,000 ps) to the E7 leaf registers
+     - 468.0 ps
    * - ``kw_tree``, shipped
      - E7 to E8 carry-save pairs
      - 1,768.5 ps
@@ -397,13 +396,14 @@ has since been rewritten as a loop with the same per-node logic.
      - ``score_i`` to the E9 port register
      - 719.8 ps
 
-The ``dirs_t`` figures above were timed with the period split evenly between ``kw_node`` and
-``kw_tree``. The layout of ``kw_node`` at the reduced layout build missed that split by 36.9 ps
-after clock tree synthesis, on the path from the context id of ``slot_i`` through its fanout, the
-configuration select and the bin select to ``dirs_o``, while the routed ``kw_tree`` needed about
-650 ps of its 1,340 ps. ``syn/kw.sdc`` now gives the producer 1,780 ps from the clock edge, which
-includes the registered port delay of ``slot_i``, and the consumer 1,000 ps. This moves 390 ps to
-``kw_node``, and the synthesis runs in the table have not been repeated with it.
+The ``dirs_t`` crossing was first split evenly between ``kw_node`` and ``kw_tree``. The layout of
+``kw_node`` at the reduced layout build missed that split by 36.9 ps after clock tree synthesis, on
+the path from the context id of ``slot_i`` through its fanout, the configuration select and the bin
+select to ``dirs_o``, while the routed ``kw_tree`` needed about 650 ps of its 1,340 ps.
+``syn/kw.sdc`` therefore gives the producer 1,780 ps from the clock edge, which includes the
+registered port delay of ``slot_i``, and the consumer 1,000 ps. Both units were synthesized again
+with this split. The ``kw_node`` figure assumes that the context id of ``slot_i`` is driven
+ideally. It fans out to 96 loads, three per tree, so the block-level layout must buffer it.
 
 Storage
 -------

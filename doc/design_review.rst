@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and saw only the
-requirements and the plan. They worked concrete cases through it and recomputed its budgets. A
-second reading of the plan found five more cases (rows 12 to 16), and timing and proof work on the
-design found two more (rows 17 and 18). Each row gives the failing case,
+The architecture was reviewed against the requirements before design work. Concrete cases were
+worked through it and its budgets were recomputed. Rows 12 to 16 were found later in the
+architecture, and rows 17 and 18 during timing and proof work. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it. Test names are those of
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
 
@@ -125,7 +124,7 @@ its severity, the fix now in the design and the test or run that covers it. Test
      - ``INST_ACT`` is read with the state words at the key match and held with the message.
      - ``act_in_flight``, ``state`` unit test
    * - 16
-     - The plan did not say whether a message whose record is suppressed by an FCS error updates
+     - The architecture did not say whether a message whose record is suppressed by an FCS error updates
        state.
      - medium
      - An FCS error never blocks or undoes a state update. Only the no model, unknown type, no key

@@ -174,7 +174,7 @@ def main():
         say(f"formal: FAILED, not on PATH: {', '.join(missing)}")
         return 1
 
-    # Start the bounded runs first, because they take longest
+    # Start the proofs before the cover runs, because they take longest
     order = {"bmc": 0, "prove": 1, "cover": 2}
     tasks.sort(key=lambda task: order.get(task["mode"], 3))
 

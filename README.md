@@ -45,7 +45,7 @@ ccache. `.ci/run` installs scapy and z3 and runs the same checks as CI.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `elab`, `test`, `formal`, `coverage-ci` and `mutants`, as CI runs them |
-| `make lint` | Verilator `-Wall` and slang on the shipped, layout and proof builds |
+| `make lint` | Verilator `-Wall` and slang on the shipped, layout, reduced layout and proof builds |
 | `make elab` | Yosys elaboration of the shipped build, failing on latches, loops inside a module, undriven and multiply driven nets (a loop across units is left to Verilator lint) |
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
@@ -96,14 +96,14 @@ list (50 in all).
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 46 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 bins of the 15 covergroups hit, and the CI list reaches all 944 points that the whole list reached (`score_limits` adds none). `make coverage-ci` in the `.ci/run` below gave the same figures |
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 79 properties pass, all by k-induction, and all 13 cover points are reached, in 68 s (`make formal FORMAL_JOBS=2` on an 8-core machine shared with layout jobs). Every assumption of the pipeline and context proofs is proved by another proof. The proof `messages` also assumes that a known type's trigger ends at or before byte 262, which every shadow write keeps (see Known issues). The scope of each proof is in the test plan |
-| The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
+| The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 (as it was before its feed gave most features thresholds) pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed and rows 4 and 21 proved equivalent with eqy on a copy of the changed expression at the unit's widths (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 521 s. Rows 13, 19 and 31 survived their first tests, which were strengthened and now kill them (rows 13 and 31 through design assertions only, see Known issues). Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | This RTL and testbench: every step passed in 2,920 s with `NPROC=4`, on an 8-core machine running two detailed routes and a global route beside it: lint, elab 99 s, full-size testbench build 659 s, 50 tests, proofs 153 s, coverage 462 s, mutants 521 s. That is not a measure of the target. The last run with all 8 cores took 1,610 s (26.8 minutes) on an earlier commit of the same RTL, before `score_limits` (153 s of one test job) was added, with one two-thread layout beside it. On 2 cores (`taskset -c 0,1`) an earlier run took 4,774 s (79.6 minutes), with elab then at the layout build, about a minute shorter |
 
 ### Synthesis
 
 `make synth` synthesizes every unit of the shipped build on its own with the ORFS flow on ASAP7
-(slang front end, `-noabc`, fakeregfile tiles behind `kw_ram_1r1w`) and times each netlist with
+(slang front end for extraction and flat units, the Yosys reader for units with kept blocks, `-noabc`, fakeregfile tiles behind `kw_ram_1r1w`) and times each netlist with
 OpenSTA at the slow corner against `syn/kw.sdc` at 2.78 ns. Each unit is elaborated inside
 `kw_top`, so its struct ports have their full-size widths. The per-tree node banks
 (`kw_node_tree`), the pool rows of 32 comparators (`kw_binner_group`) and the feature lanes
@@ -155,7 +155,8 @@ Per stage edge, the slack of the paths that end there:
 
 The `kw_node` side of the crossing is timed with the context id of `slot_i` driven ideally, as
 every input port is. That bit reaches 96 loads, three per tree. Driven by one `BUFx12f` the side
-keeps +421.9 ps, and by one `BUFx2` it drops to -56.4 ps, so the crossing relies on the layout of
+keeps +421.9 ps, and by one `BUFx2` it drops to -56.4 ps (OpenSTA on the flattened netlist of
+`make synth-unit UNIT=kw_node`, with `set_driving_cell` on that port), so the crossing relies on the layout of
 the whole block buffering that net, which no layout here shows at the shipped size.
 
 ### Layout
@@ -211,45 +212,59 @@ and RAM tiles.
 | `make pnr UNIT=kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | 2,899 | +794.4 (0) | +1,561.5 (0) | +37.7 (0) | +4.8 (0) | 0 | 156 min | 6.3 GB | pass |
 | `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | 2,597 | +569.5 (0) | +1,371.1 (0) | +38.3 (0) | +2.0 (0) | 0 | 120 min | 6.6 GB | pass |
 | `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | 2,444 | +299.2 (0) | +651.7 (0) | +56.4 (0) | +5.1 (0) | 0 | 108 min | 6.1 GB | pass, laid out with the earlier even split of `dirs_t` (+689.2 and +1,041.7 ps setup then) and signed off again against the current split |
-| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 35,773 at global route | 4,553 at global route | +261.9 (0) at global route, worst corner | | +11.6 (0) at global route, worst corner | | 813 when stopped, at 30% of the fourth pass | 47 min to global route, then 3 h 36 min of detailed routing, stopped | 10.0 GB | not finished (second attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | 4,544 | +253.1 (0) | +754.8 (0) | +48.0 (0) | +5.1 (0) | 0 | 195 min | 11.5 GB | pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40) |
 | `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 42,229 at global route | 4,505 at global route | +410.4 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | 1,627 when stopped, at 90% of the third pass | 79 min to global route, then 2 h 40 min of detailed routing, stopped | 11.3 GB | not finished (first attempt), stopped in detailed routing |
-| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | not routed | 137 min to global route | 1.6 GB to global route | not finished: hold met at global route after three passes of the new check, 6 slew violations, not routed |
-| `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 34,575 at global route | 3,902 at global route | +47.7 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | not routed | 38 min to global route | 1.3 GB to global route | miss: 2,296 pins over the 320 ps slew limit at global route, not routed |
+| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | detailed route stopped by 19 unroutable nets | 167 min to global route, 14 min of detailed routing | 13.3 GB | miss (fourth attempt): the detailed router found no path to 18 pins in the routing channel of one column of RAM tiles |
+| `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | 2,128 | +171.0 (0) | +664.1 (0) | +49.7 (0) | +5.9 (0) | 0 | 111 min | 5.4 GB | pass (third attempt, constants propagated into `kw_node_tree`) |
 
 `kw_binner` and `kw_tree` ran through in one `make pnr` each. Their make runs reported a failure
 after the sign-off had passed, because `scripts/orfs.sh` was edited while they ran and bash read
 the changed file at the old offset. `kw_tree` was then signed off again against the current
 constraints with the sign-off step of `make pnr` (`syn/pnr/report.tcl` on the routed database).
-`kw_instcam` and `kw_extract` were stopped in detailed routing when their run time ran out, with no
-negative slack and no overflow at global route. Their router violations fell on every pass
-(`kw_instcam` 9,590, 1,537, 1,067 and 813 at 30% of the fourth pass, `kw_extract` 12,655, 1,996 and
-1,627 at 90% of the third). `kw_extract` was stopped once at the start of detailed routing to
-free memory and continued with `make pnr UNIT=kw_extract PNR_RESUME=1` from its own global route.
-The detailed router took 10 to 11 GB for each of them, so only two such units can route side by
-side on a 23 GB machine.
+`kw_instcam` and `kw_extract` did not finish detailed routing in their earlier attempts at
+utilization 40 and density 0.60, with violations falling on every pass but 813 and 1,627 left
+after more than three hours. Global route had no overflow, but it filled every allowed M2 track in
+6 to 9% of the gcells, and 77% of the first pass's violations in `kw_instcam` are on M2, mostly
+end-of-line spacing next to cell pins. The wiring comes from the logic rather than from one
+region. In `kw_instcam` each entry's 64 key flops sit together while every key bit reaches all
+entries, so the commit key and entry selects (26% of the global route wire), the lookup key (17%)
+and the key readback multiplexer (23%) cross the whole array, against 10% for the compare. In
+`kw_extract` the E3 field gather, 64 byte multiplexers of 32 inputs fed by the 256-bit window,
+takes 55% of the wire, and the densest gcells are at the west edge where the window enters. Both
+units now get utilization 25, density 0.45 and a global route layer adjustment of 0.40
+(`syn/pnr/fastroute.tcl`), as `syn/config.mk` explains. With them `kw_instcam` routed with 6,813,
+810, 356, 2 and 0 violations in its five passes. KW_EXTRACT_STATUS
 
-`kw_state` (third attempt) repairs hold after clock tree synthesis to zero slack, as before. At
-global route the repair of the flow ends at +0.03 ps, but the incremental route after it leaves RAM
-write pins at -23.4 ps at the fast corner (`pending_words_q[333]` to the `wdata_in[13]` pin of a
-tile), as in the second attempt. The new check after global route repairs hold with the global
-route parasitics to the usual 10 ps margin and routes the changed nets again: the worst hold slack
-was -23.4, -8.3 and -2.9 ps before its three passes and +8.2 ps after them, with the setup slack at
-+211.7 ps and 6 pins over the slew limit. Every pass loses up to 18 ps to the incremental route, and the check took 63 minutes.
-`kw_state` was not routed, because its detailed route (about 10 GB) did not fit beside the two that
-were running. Its best figure is therefore hold met at global route, and the fast-corner margin
-that sign-off with OpenRCX parasitics leaves is not known.
+`kw_state` repairs hold after clock tree synthesis to zero slack. At global route the repair of
+the flow ends at +0.03 ps, but the incremental route after it leaves RAM write pins at -23.4 ps at
+the fast corner (`pending_words_q[333]` to the `wdata_in[13]` pin of a tile). The check after
+global route (`syn/pnr/post_grt.tcl`) repairs hold with the global route parasitics to the usual
+10 ps margin and routes the changed nets again: the worst hold slack was -23.4, -8.3 and -2.9 ps
+before its three passes and +8.2 ps after them, with the setup slack at +211.7 ps and 6 pins over
+the slew limit. The fourth attempt repeated these figures exactly and took 44 minutes for the check.
+Its detailed route then stopped after 14 minutes with `DRT-0255`: the maze router found no path for
+19 nets, all in routing boxes at x = 103.7 to 107.7 um. That is the 10 um channel on the pin side
+of the grid column that holds the tiles `u_state_ram.g_row[1].g_column[0]` to `[3]`, and the
+failing pins are their `wdata_in`, `wmask_in`, `rdata_out`, `waddr_in` and `rclk` pins and two
+cells next to them. Each column of four tiles brings about 800 pins, all on M4 on one edge, into a
+channel 10 um wide, and the router also warned that no routing track passes through the centre of
+at least 1,000 tile pins. A wider channel or fewer tiles per column in `syn/pnr/macros.tcl` is the
+next step, and it needs a layout from the floorplan on. The detailed route was run with 5 threads
+after the layout was resumed from its global route (`make pnr UNIT=kw_state PNR_RESUME=1`), because
+the first 2-thread start of it was stopped to give it the cores of a paused route.
 
-`kw_node` (second attempt) missed setup in its first attempt with the even split of the node to
-tree crossing: -36.9 ps after clock tree synthesis and -54.0 ps (total -88,648 ps) during the
-repair at global route, on all 63 `dirs_o` bits, from the context id of `slot_i` through its fanout,
-the configuration select and the bin select. The routed `kw_tree` needs about 650 ps of its side,
-so `syn/kw.sdc` now gives `kw_node` 1,780 ps from the clock edge (which includes the 556 ps port
-delay of `slot_i`) and `kw_tree` 1,000 ps. With that split `kw_node` reaches global route with
-+47.7 ps setup and +10.0 ps hold, but 2,296 input pins inside the kept `kw_node_tree` module have
-slews up to 1.8 ns against the 320 ps limit. They are loads of the inverted `bins_i` bits
-(for example an `INVx1` driving 74 of them), and `repair_design` repairs none of them, also when it is run again on
-the global route database with `set_max_transition 320` added. The cause was not found, and flattening the unit before synthesis failed
-in the slang front end of ORFS. `kw_node` was not routed.
+`kw_node` missed setup in its first attempt with the even split of the node to tree crossing
+(-54.0 ps during the repair at global route, on all 63 `dirs_o` bits, from the context id of
+`slot_i`). The routed `kw_tree` needs about 650 ps of its side, so `syn/kw.sdc` gives `kw_node`
+1,780 ps from the clock edge (which includes the 556 ps port delay of `slot_i`) and `kw_tree`
+1,000 ps. In the second attempt 2,296 pins inside the kept `kw_node_tree` were over the 320 ps slew
+limit, and `repair_design` repaired none of them. `kw_node` pads the bins of its features to 32
+feature codes with zeros, and hierarchical synthesis mapped `kw_node_tree` without those constants,
+so about half of its cells selected and compared constant bins fed from tie cells. Timing treats
+such nets as constant, and `repair_design` skips a constant driver. `syn/config.mk` now sets
+`SYNTH_OPT_HIER` for `kw_node`, so that ORFS propagates the constants into the kept block before
+mapping. The unit shrinks from 34,222 to 16,688 cells at synthesis and has no slew violation after
+placement, clock tree synthesis or global route.
 
 The `kw_csr` row comes from a run on the same `kw_csr` RTL and flow settings, made before the
 front-end constraints of `syn/kw.sdc` changed, which do not apply to its ports. `kw_feature`, `kw_binner` and
@@ -267,11 +282,11 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 
 | Unit | Cells at `KW_CFG_PNR` | Cells at `KW_CFG_PNR_REDUCED` |
 |---|---:|---:|
-| `kw_extract` | 97,889 | 36,865 |
+| `kw_extract` | 97,889 (an earlier RTL) | 36,865 |
 | `kw_instcam` | 118,714 | 30,140 |
 | `kw_feature` | 138,265 (before its rewrite into lanes) | 23,890 |
 | `kw_binner` | not synthesized (1,399,247 at the shipped size) | 19,479 |
-| `kw_node` | 271,391 | 34,222 |
+| `kw_node` | 271,391 (before constants were propagated into `kw_node_tree`) | 16,688 |
 | `kw_tree` | not synthesized (503,284 at the shipped size) | 17,009 |
 
 ## Known issues
@@ -283,7 +298,7 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | CI time | The last 2-core figure (4,774 s) and the last 8-core figure (1,610 s) come from runs before `score_limits` was added and before `make elab` moved to the shipped size, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside layout jobs (2,920 s). |
 | `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner` and `kw_tree` pass. `kw_state` meets hold and setup at global route after the hold check that now follows it, but was not routed (third attempt; its second missed hold by 23.4 ps at global route). `kw_node` meets setup and hold at global route with the new split of `dirs_t` but has 2,296 pins over the slew limit that `repair_design` does not repair, and was not routed (second attempt; the first missed setup by 54.0 ps). `kw_instcam` (second attempt) and `kw_extract` (first attempt) were stopped in detailed routing when their run time ran out, with no negative slack at global route. So `make pnr` without `UNIT=` fails. |
 | Node to tree crossing margin | At the shipped size before placement the `kw_node` side of `dirs_t` has +538.5 ps and the `kw_tree` side +468.0 ps (`make synth-unit`), both with the context id of `slot_i` driven ideally. It fans out to 96 loads, and with a `BUFx2` driving it the `kw_node` side would be -56.4 ps. Only the reduced layout build (one tree) has been laid out, so the buffering of that net at 32 trees is not shown by any layout. |
-| Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,380 to 1,400 ps between the two units. Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
+| Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,400 ps (`kw_ingress`) to 1,380 ps (`kw_msgsplit`). Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
 | Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
 | Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
@@ -291,3 +306,4 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Coverage measure | Verilator gives line points to procedural blocks only, so continuous assignments are not in the line figure. Toggle, expression and FSM coverage are not measured. Coverage is measured at `KW_CFG_SMALL`, so the tree and comparator instances beyond its 2 trees and 64 comparators are not measured. |
 | Sell threshold at the highest score | `score_limits` sets buy thresholds at the lowest score and sell thresholds at the highest, with scores saturated at both ends and on and next to each limit. A score at the highest value meets every buy threshold, so buy wins and a sell threshold there can never change an action. A fault in the sell half of the folded threshold compare of `kw_tree` for that case alone would not show at the ports, and only its assertion checks it. |
 | Trigger end of an unwritten descriptor | A shadow write stores a descriptor end of at most byte 262, and the proof `messages` assumes that. A descriptor that has not been written since power-up could hold an end of 511, and then the trigger of a message of about 500 bytes or more would fire in every slot once the slot offset saturates. The CRC scan does not see the ninth bit of the end, because the readback returns the offset in 8 bits. The loading sequence of the interface specification writes every word of the shadow copy before `CTX_ARM`, which rules this out, and the assertion `a_finish_written` checks it in simulation. |
+| Slew and capacitance at sign-off | `syn/pnr/report.tcl` counts slew and capacitance violations after detailed routing and prints them, but `make pnr` fails only on an unrouted net, a router violation or negative setup or hold slack, as the layout requirement states. Every unit that passes has 0 of each. `kw_state` had 6 pins over the slew limit at global route. |

@@ -131,7 +131,7 @@ the node to tree crossing is now 1,000 ps). `kw_binner` comes from an earlier ru
 | `kw_state` (20 RAM tiles) | 38,610 | 4,848 | 10,555 | +397.1 | current |
 | `kw_feature` | 135,840 | 5,146 | 14,235 | +938.1 | current |
 | `kw_binner` | 1,399,247 | 60,998 | 148,077 | +711.9 | current (the generate form of each row's comparators gave 1,404,911 cells and +716.4 ps) |
-| `kw_node` | 1,087,434 | 48,428 | 124,105 | +538.5 | current (5.5 min, 4.0 GB, most of it OpenSTA on the flat netlist) |
+| `kw_node` | 1,087,434 | 48,428 | 124,105 | +538.5 | current, the same with and without the constant propagation that `syn/config.mk` now sets for `kw_node`, because at this size no bin is constant (7.3 min, 4.2 GB, most of it OpenSTA on the flat netlist) |
 | `kw_tree` | 503,284 | 66,506 | 61,614 | +468.0 | current (20 min, 1.9 GB) |
 | `kw_align` | 22,803 | 3,856 | 3,052 | +719.8 | current |
 | `kw_ctx` | 4,863 | 511 | 676 | +1,624.0 | current |

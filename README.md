@@ -83,8 +83,8 @@ detailed routing (see Layout and Known issues).
 ## Results
 
 Each figure below names the make target that measured it on this repository. The test figures
-come from the `make test` step of `.ci/run` on a clean clone of this RTL, which built the
-testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
+come from the `make test` step of `.ci/run` on a clean clone of this RTL and testbench, which built
+the testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
 list (50 in all).
 
 | Target (requirement) | Measured by | Figure |
@@ -94,11 +94,11 @@ list (50 in all).
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10 and none lost |
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps (a fresh model every 50th) with 993,408 messages, each with its record, none lost and each with its context, L = 10, spread 0, run once on the CI build of this RTL in 2,919 s; `make test` runs 60 swaps with 74,028 records, none lost and each with its context |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every record, retracts included, is compared edge for edge with the model, which places each retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage` on this RTL: all 46 tests passed, lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 bins of the 15 covergroups hit, and the CI list reaches all 944 points that the whole list reached (`score_limits` adds none). `make coverage-ci` in the `.ci/run` below gave the same figures |
-| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 79 properties pass, all by k-induction, and all 13 cover points are reached, in 68 s (`make formal FORMAL_JOBS=2` on an 8-core machine shared with layout jobs). Every assumption of the pipeline and context proofs is proved by another proof. The proof `messages` also assumes that a known type's trigger ends at or before byte 262, which every shadow write keeps (see Known issues). The scope of each proof is in the test plan |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage` at `KW_CFG_SMALL` (every test of the list); `make coverage-ci` in CI (its 10 tests of `dv/coverage/ci_tests.txt`) | `make coverage-ci` in the `.ci/run` below: lines 100% (715 of 715), branches 100% (529 of 529), 62 points excluded with a reason each, all 115 bins of the 15 covergroups hit. The last `make coverage` (all 46 tests passed, the same figures, and the CI list reaching all 944 points that the whole list reached) ran before `lane_alignment`, `random` and `same_instrument` were strengthened and has not been repeated |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL` | 79 properties pass, all by k-induction, and all 13 cover points are reached, in 51 s in the `.ci/run` below. Every assumption of the pipeline and context proofs is proved by another proof. The proof `messages` also assumes that a known type's trigger ends at or before byte 262, which every shadow write keeps (see Known issues). The scope of each proof is in the test plan |
 | The synthesized netlist passes a top-level test and, started from X in Icarus, leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` (not in CI) | The netlist of the whole `kw_top` has 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of setup slack before placement at the slow corner. `smoke` and `random` seed 1 (as it was before its feed gave most features thresholds) pass on it in Verilator, with every record compared bit for bit at L = 10 and spread 0 (762 records in `random`). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset, and all 14 are known and at their specified values from the fall of `rst_n` through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to 7.7 GB |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows in the guarded build: 28 killed and rows 4 and 21 proved equivalent with eqy on a copy of the changed expression at the unit's widths (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 521 s. Rows 13, 19 and 31 survived their first tests, which were strengthened and now kill them (rows 13 and 31 through design assertions only, see Known issues). Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | This RTL and testbench: every step passed in 2,920 s with `NPROC=4`, on an 8-core machine running two detailed routes and a global route beside it: lint, elab 99 s, full-size testbench build 659 s, 50 tests, proofs 153 s, coverage 462 s, mutants 521 s. That is not a measure of the target. The last run with all 8 cores took 1,610 s (26.8 minutes) on an earlier commit of the same RTL, before `score_limits` (153 s of one test job) was added, with one two-thread layout beside it. On 2 cores (`taskset -c 0,1`) an earlier run took 4,774 s (79.6 minutes), with elab then at the layout build, about a minute shorter |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | in the `.ci/run` below, all 30 rows (29 in the guarded build and row 26 on its own copy): 28 killed and rows 4 and 21 proved equivalent with eqy on a copy of the changed expression at the unit's widths (`dv/mutants/m4.eqy`, `m21.eqy`), none waived, in 373 s. Rows 13, 19 and 31 survived their first tests, which were strengthened and now kill them (rows 13 and 31 through design assertions only, see Known issues). Rows 3, 11 and 30 left the table because their lines are gone, and rows 31 to 33 were drawn in their place |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | This RTL and testbench: every step passed in 2,051 s with `NPROC=4`, on an 8-core machine running a 3-thread detailed route and, for part of the time, a synthesis beside it: lint, elab 89 s, full-size testbench build 565 s, 50 tests, proofs 51 s, coverage build 225 s and tests 47 s, mutants 373 s. That is not a measure of the target. The last run with all 8 cores took 1,610 s (26.8 minutes) on an earlier commit of the same RTL, with one two-thread layout beside it. On 2 cores (`taskset -c 0,1`) an earlier run took 4,774 s (79.6 minutes) and failed at mutant row 31, which then survived its test |
 
 ### Synthesis
 
@@ -295,7 +295,7 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 |---|---|
 | Mutants 13 and 31 found by assertions only | `lane_alignment` and `same_instrument` were strengthened and kill rows 13 and 31 again, through the lane order assertion of `kw_feature` and the stale-flag assertion of `kw_state`. With `+NO_RTL_ASSERT` both tests pass on these mutants, as `saturation` and `cam_rewrite` do, so no record or counter shows either fault. `lane_alignment` repeats one message, so each tree takes one path, and row 13 does not change it. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
-| CI time | The last 2-core figure (4,774 s) and the last 8-core figure (1,610 s) come from runs before `score_limits` was added and before `make elab` moved to the shipped size, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside layout jobs (2,920 s). |
+| CI time | The last 2-core figure (4,774 s, a run that failed at mutant row 31) and the last 8-core figure (1,610 s) come from earlier commits, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside a layout job (2,051 s). |
 | `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner` and `kw_tree` pass. `kw_state` meets hold and setup at global route after the hold check that now follows it, but was not routed (third attempt; its second missed hold by 23.4 ps at global route). `kw_node` meets setup and hold at global route with the new split of `dirs_t` but has 2,296 pins over the slew limit that `repair_design` does not repair, and was not routed (second attempt; the first missed setup by 54.0 ps). `kw_instcam` (second attempt) and `kw_extract` (first attempt) were stopped in detailed routing when their run time ran out, with no negative slack at global route. So `make pnr` without `UNIT=` fails. |
 | Node to tree crossing margin | At the shipped size before placement the `kw_node` side of `dirs_t` has +538.5 ps and the `kw_tree` side +468.0 ps (`make synth-unit`), both with the context id of `slot_i` driven ideally. It fans out to 96 loads, and with a `BUFx2` driving it the `kw_node` side would be -56.4 ps. Only the reduced layout build (one tree) has been laid out, so the buffering of that net at 32 trees is not shown by any layout. |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,400 ps (`kw_ingress`) to 1,380 ps (`kw_msgsplit`). Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |

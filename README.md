@@ -75,10 +75,10 @@ filter entry and a log FIFO of 2) by `make formal`.
 ## Release status
 
 This version is not release 1.0. Every feature is in RTL and tested at the top level, the targets
-are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean: eight of the
-twelve units pass, `kw_state` and `kw_node` reach global route with their timing met but were not
-routed (and `kw_node` has slew violations there), and `kw_instcam` and `kw_extract` did not finish
-detailed routing (see Layout and Known issues).
+are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean. Ten of the
+twelve units pass. `kw_state` meets setup and hold at global route, but its detailed route stops
+on pins of the RAM tiles that it cannot reach in the routing channel of one tile column, and
+`kw_extract` EXTRACT_RELEASE (see Layout and Known issues).
 
 ## Results
 
@@ -178,7 +178,8 @@ its last finished stage. That is sound only when no setting in `syn/config.mk` h
 ORFS does not see such a change (it does redo the stages after a changed `syn/kw.sdc`).
 
 A unit with many ports for its logic gets a lower utilization, so that every pin fits on its die
-edge. Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may add
+edge, and `kw_instcam` and `kw_extract` get a lower utilization and density and a derated global
+route, so that their detailed route converges (see below). Timing is repaired to a margin of 20 ps for setup and 10 ps for hold, and the repair may add
 as many buffers as the unit has instances, because every port that reaches a flop through no logic
 needs hold buffers of its own (`syn/pnr/repair.tcl`). `kw_state` repairs hold to zero slack, as
 `syn/config.mk` explains: with a 10 ps margin its first repair pass visits about 4,000 endpoints
@@ -192,7 +193,7 @@ with a 10 um routing channel on the pin side of each column. Port delays are tak
 arrival at one of the unit's own flops, so that after clock tree synthesis the registers beyond the
 ports see the unit's insertion delay at each corner, as they would on a balanced clock tree.
 
-The figures come from `make pnr UNIT=<unit> NUM_CORES=<n>` runs (n = 2 or 3) on this RTL, with
+The figures come from `make pnr UNIT=<unit> NUM_CORES=<n>` runs (n = 2 to 5) on this RTL, with
 several layouts, a gate-level run or a CI run sharing an 8-core machine, so the times are well above
 those of an idle machine. The first six rows and `kw_state`'s earlier attempts predate the hold
 check after global route (`syn/pnr/post_grt.tcl`), which acts only where hold is negative after
@@ -296,7 +297,7 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Mutants 13 and 31 found by assertions only | `lane_alignment` and `same_instrument` were strengthened and kill rows 13 and 31 again, through the lane order assertion of `kw_feature` and the stale-flag assertion of `kw_state`. With `+NO_RTL_ASSERT` both tests pass on these mutants, as `saturation` and `cam_rewrite` do, so no record or counter shows either fault. `lane_alignment` repeats one message, so each tree takes one path, and row 13 does not change it. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
 | CI time | The last 2-core figure (4,774 s, a run that failed at mutant row 31) and the last 8-core figure (1,610 s) come from earlier commits, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside a layout job (2,051 s). |
-| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner` and `kw_tree` pass. `kw_state` meets hold and setup at global route after the hold check that now follows it, but was not routed (third attempt; its second missed hold by 23.4 ps at global route). `kw_node` meets setup and hold at global route with the new split of `dirs_t` but has 2,296 pins over the slew limit that `repair_design` does not repair, and was not routed (second attempt; the first missed setup by 54.0 ps). `kw_instcam` (second attempt) and `kw_extract` (first attempt) were stopped in detailed routing when their run time ran out, with no negative slack at global route. So `make pnr` without `UNIT=` fails. |
+| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner`, `kw_tree`, `kw_node` and `kw_instcam` pass. `kw_state` (fourth attempt) meets setup and hold at global route, but its detailed route stopped with 19 nets that the router found no path for, all in the 10 um channel on the pin side of one column of four RAM tiles. A wider channel or fewer tiles per column in `syn/pnr/macros.tcl` has not been tried. `kw_extract` EXTRACT_KNOWN So `make pnr` without `UNIT=` fails. |
 | Node to tree crossing margin | At the shipped size before placement the `kw_node` side of `dirs_t` has +538.5 ps and the `kw_tree` side +468.0 ps (`make synth-unit`), both with the context id of `slot_i` driven ideally. It fans out to 96 loads, and with a `BUFx2` driving it the `kw_node` side would be -56.4 ps. Only the reduced layout build (one tree) has been laid out, so the buffering of that net at 32 trees is not shown by any layout. |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,400 ps (`kw_ingress`) to 1,380 ps (`kw_msgsplit`). Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
 | Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |

@@ -85,7 +85,8 @@ on pins of the RAM tiles that it cannot reach in the routing channel of one tile
 Each figure below names the make target that measured it on this repository. The test figures
 come from the `make test` step of `.ci/run` on a clean clone of this RTL and testbench, which built
 the testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
-list (50 in all).
+list (50 in all). `random` seed 4, which `make targets` runs, also passes on that build with the
+strengthened feed of `random` (`make test TEST=random SEED=4`).
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|

@@ -78,7 +78,8 @@ This version is not release 1.0. Every feature is in RTL and tested at the top l
 are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean. Ten of the
 twelve units pass. `kw_state` meets setup and hold at global route, but its detailed route stops
 on pins of the RAM tiles that it cannot reach in the routing channel of one tile column, and
-`kw_extract` EXTRACT_RELEASE (see Layout and Known issues).
+`kw_extract` routes cleanly but misses hold at the fast corner by 5.2 ps after sign-off parasitics
+(see Layout and Known issues).
 
 ## Results
 
@@ -215,7 +216,7 @@ and RAM tiles.
 | `make pnr UNIT=kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | 2,597 | +569.5 (0) | +1,371.1 (0) | +38.3 (0) | +2.0 (0) | 0 | 120 min | 6.6 GB | pass |
 | `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | 2,444 | +299.2 (0) | +651.7 (0) | +56.4 (0) | +5.1 (0) | 0 | 108 min | 6.1 GB | pass, laid out with the earlier even split of `dirs_t` (+689.2 and +1,041.7 ps setup then) and signed off again against the current split |
 | `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | 4,544 | +253.1 (0) | +754.8 (0) | +48.0 (0) | +5.1 (0) | 0 | 195 min | 11.5 GB | pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40) |
-| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 42,229 at global route | 4,505 at global route | +410.4 (0) at global route, worst corner | | +10.0 (0) at global route, worst corner | | 1,627 when stopped, at 90% of the third pass | 79 min to global route, then 2 h 40 min of detailed routing, stopped | 11.3 GB | not finished (first attempt), stopped in detailed routing |
+| `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 40,630 | 4,458 | +443.8 (0) | +1,336.4 (0) | +52.6 (0) | -5.2 (-24.9) | 0 | 250 min, of which about 34 min paused | 12.3 GB | miss (second attempt, utilization 25, density 0.45, layer adjustment 0.40): hold at the fast corner after sign-off parasitics |
 | `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | detailed route stopped by 19 unroutable nets | 167 min to global route, 14 min of detailed routing | 13.3 GB | miss (fourth attempt): the detailed router found no path to 18 pins in the routing channel of one column of RAM tiles |
 | `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | 2,128 | +171.0 (0) | +664.1 (0) | +49.7 (0) | +5.9 (0) | 0 | 111 min | 5.4 GB | pass (third attempt, constants propagated into `kw_node_tree`) |
 
@@ -235,7 +236,14 @@ and the key readback multiplexer (23%) cross the whole array, against 10% for th
 takes 55% of the wire, and the densest gcells are at the west edge where the window enters. Both
 units now get utilization 25, density 0.45 and a global route layer adjustment of 0.40
 (`syn/pnr/fastroute.tcl`), as `syn/config.mk` explains. With them `kw_instcam` routed with 6,813,
-810, 356, 2 and 0 violations in its five passes. KW_EXTRACT_STATUS
+810, 356, 2 and 0 violations in its five passes.
+`kw_extract` routed with 9,168, 1,219, 624, 8 and 0 violations, but misses hold at the fast corner
+after sign-off by 5.2 ps (total -24.9 ps). The failing paths run from the `field_o` flops through
+an inverter and the output buffer to the `field_o` ports, with the 20 ps minimum output delay and
+the 50 ps clock uncertainty, which `syn/kw.sdc` applies to hold as well. The hold repair of the
+flow left them at its 10 ps margin with global route parasitics, and the OpenRCX parasitics of
+sign-off took about 15 ps of that. Its detailed route was paused twice, for about 17 minutes each,
+to keep three detailed routes within the memory of the machine.
 
 `kw_state` repairs hold after clock tree synthesis to zero slack. At global route the repair of
 the flow ends at +0.03 ps, but the incremental route after it leaves RAM write pins at -23.4 ps at
@@ -298,10 +306,10 @@ layout says little about stage edges E7 and E8, which rest on the synthesis figu
 | Mutants 13 and 31 found by assertions only | `lane_alignment` and `same_instrument` were strengthened and kill rows 13 and 31 again, through the lane order assertion of `kw_feature` and the stale-flag assertion of `kw_state`. With `+NO_RTL_ASSERT` both tests pass on these mutants, as `saturation` and `cam_rewrite` do, so no record or counter shows either fault. `lane_alignment` repeats one message, so each tree takes one path, and row 13 does not change it. |
 | Coverage in CI from a chosen list | CI runs the 10 tests of `dv/coverage/ci_tests.txt`, chosen by `make coverage-select` from a run of the whole list, on a build compiled at -O0. `make coverage` checks that the list still reaches every point that the whole list reaches, but CI does not run the whole list, so after a change to the RTL or the tests CI can pass with fewer points reached until `make coverage` is run. |
 | CI time | The last 2-core figure (4,774 s, a run that failed at mutant row 31) and the last 8-core figure (1,610 s) come from earlier commits, on a machine shared with layout jobs. This commit was run only with `NPROC=4` beside a layout job (2,051 s). |
-| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner`, `kw_tree`, `kw_node` and `kw_instcam` pass. `kw_state` (fourth attempt) meets setup and hold at global route, but its detailed route stopped with 19 nets that the router found no path for, all in the 10 um channel on the pin side of one column of four RAM tiles. A wider channel or fewer tiles per column in `syn/pnr/macros.tcl` has not been tried. `kw_extract` EXTRACT_KNOWN So `make pnr` without `UNIT=` fails. |
+| `make pnr` not clean | Of the twelve units, `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr`, `kw_align`, `kw_feature`, `kw_binner`, `kw_tree`, `kw_node` and `kw_instcam` pass. `kw_state` (fourth attempt) meets setup and hold at global route, but its detailed route stopped with 19 nets that the router found no path for, all in the 10 um channel on the pin side of one column of four RAM tiles. A wider channel or fewer tiles per column in `syn/pnr/macros.tcl` has not been tried. `kw_extract` (second attempt) routes with no violation and meets setup, but misses hold at the fast corner after sign-off by 5.2 ps (total -24.9 ps) on paths from its `field_o` flops to its ports, which the flow repaired to 10 ps with global route parasitics. A larger hold margin for this unit, or a hold uncertainty of its own, has not been tried. So `make pnr` without `UNIT=` fails. |
 | Node to tree crossing margin | At the shipped size before placement the `kw_node` side of `dirs_t` has +538.5 ps and the `kw_tree` side +468.0 ps (`make synth-unit`), both with the context id of `slot_i` driven ideally. It fans out to 96 loads, and with a `BUFx2` driving it the `kw_node` side would be -56.4 ps. Only the reduced layout build (one tree) has been laid out, so the buffering of that net at 32 trees is not shown by any layout. |
 | Front-end crossings are timed per unit | `split_t.current` passes the `kw_ingress` capture flops through `kw_msgsplit` without logic, and the payload end (`beat_end_t`) is split 1,400 ps (`kw_ingress`) to 1,380 ps (`kw_msgsplit`). Each unit meets its side of these budgets after layout, but the wire between unit floorplans is only in the budgets, and the three front-end units have been timed together (`kw_front`) only before placement. The `valid` and `start` fields of `beat_t` pass one AND gate after their flops and are budgeted as registered. |
-| Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin. The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
+| Thin hold margins after layout | Every unit that passes `make pnr` ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps that the repair aims for, because the OpenRCX parasitics of sign-off take about half the margin, and in `kw_extract` they took all of it (-5.2 ps). The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port through no logic. `syn/kw.sdc` gives such paths a 20 ps minimum port delay and applies the whole 50 ps clock uncertainty to hold as well as setup, and it takes the port-delay reference from the first flop of the unit by name, which in `kw_state` arrived 27 ps earlier than the endpoint flop. A hold uncertainty of its own, with a written reason, would cut the buffers, and has not been tried. |
 | Gate-level check at a reduced build | `make gls` checks the netlist of the whole `kw_top` at `KW_CFG_SMALL` (2 trees, 64 comparators), not at the layout build. The whole block at `KW_CFG_PNR` would be about 1.2 million cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Start alignments and message lengths come from the frame generator | The testbench draws ensembles, gaps, bursts, live writes and swap points with `randomize()`, but the frames, and so their alignments and lengths, are built by `dv/gen/kw_gen.py` before the simulation starts. |
 | Solver limits of Verilator 5.052 | `dist` constraints, signed ranges under `->`, and rand array indices are mishandled by its z3 interface, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |

@@ -217,13 +217,14 @@ and RAM tiles.
 | `make pnr UNIT=kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | 2,444 | +299.2 (0) | +651.7 (0) | +56.4 (0) | +5.1 (0) | 0 | 108 min | 6.1 GB | pass, laid out with the earlier even split of `dirs_t` (+689.2 and +1,041.7 ps setup then) and signed off again against the current split |
 | `make pnr UNIT=kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | 4,544 | +253.1 (0) | +754.8 (0) | +48.0 (0) | +5.1 (0) | 0 | 195 min | 11.5 GB | pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40) |
 | `make pnr UNIT=kw_extract` | `KW_CFG_PNR_REDUCED` | 40,630 | 4,458 | +443.8 (0) | +1,336.4 (0) | +52.6 (0) | -5.2 (-24.9) | 0 | 250 min, of which about 34 min paused | 12.3 GB | miss (second attempt, utilization 25, density 0.45, layer adjustment 0.40): hold at the fast corner after sign-off parasitics |
-| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | detailed route stopped by 19 unroutable nets | 167 min to global route, 14 min of detailed routing | 13.3 GB | miss (fourth attempt): the detailed router found no path to 18 pins in the routing channel of one column of RAM tiles |
+| `make pnr UNIT=kw_state` | `KW_CFG_PNR` | 50,518 at global route | 11,329 before the hold check | +211.7 (0) at global route | +478.5 (0) at global route | +49.9 (0) at global route | +8.2 (0) at global route | detailed route stopped by 19 unroutable nets | 167 min to global route, 14 min of detailed routing | 13.3 GB | miss (fourth attempt): the detailed router found no path for 19 nets in the routing channel of one column of RAM tiles |
 | `make pnr UNIT=kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | 2,128 | +171.0 (0) | +664.1 (0) | +49.7 (0) | +5.9 (0) | 0 | 111 min | 5.4 GB | pass (third attempt, constants propagated into `kw_node_tree`) |
 
 `kw_binner` and `kw_tree` ran through in one `make pnr` each. Their make runs reported a failure
 after the sign-off had passed, because `scripts/orfs.sh` was edited while they ran and bash read
 the changed file at the old offset. `kw_tree` was then signed off again against the current
 constraints with the sign-off step of `make pnr` (`syn/pnr/report.tcl` on the routed database).
+
 `kw_instcam` and `kw_extract` did not finish detailed routing in their earlier attempts at
 utilization 40 and density 0.60, with violations falling on every pass but 813 and 1,627 left
 after more than three hours. Global route had no overflow, but it filled every allowed M2 track in
@@ -236,13 +237,12 @@ and the key readback multiplexer (23%) cross the whole array, against 10% for th
 takes 55% of the wire, and the densest gcells are at the west edge where the window enters. Both
 units now get utilization 25, density 0.45 and a global route layer adjustment of 0.40
 (`syn/pnr/fastroute.tcl`), as `syn/config.mk` explains. With them `kw_instcam` routed with 6,813,
-810, 356, 2 and 0 violations in its five passes.
-`kw_extract` routed with 9,168, 1,219, 624, 8 and 0 violations, but misses hold at the fast corner
+810, 356, 2 and 0 violations in its five passes, and `kw_extract` routed with 9,168, 1,219, 624, 8 and 0 violations, but misses hold at the fast corner
 after sign-off by 5.2 ps (total -24.9 ps). The failing paths run from the `field_o` flops through
 an inverter and the output buffer to the `field_o` ports, with the 20 ps minimum output delay and
 the 50 ps clock uncertainty, which `syn/kw.sdc` applies to hold as well. The hold repair of the
 flow left them at its 10 ps margin with global route parasitics, and the OpenRCX parasitics of
-sign-off took about 15 ps of that. Its detailed route was paused twice, for about 17 minutes each,
+sign-off took at least 15 ps of that. Its detailed route was paused twice, for about 17 minutes each,
 to keep three detailed routes within the memory of the machine.
 
 `kw_state` repairs hold after clock tree synthesis to zero slack. At global route the repair of

@@ -87,7 +87,9 @@ Each figure below names the make target that measured it on this repository. The
 come from the `make test` step of `.ci/run` on a clean clone of this RTL and testbench, which built
 the testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
 list (50 in all). `random` seed 4, which `make targets` runs, also passes on that build with the
-strengthened feed of `random` (`make test TEST=random SEED=4`).
+strengthened feed of `random` (`make test TEST=random SEED=4`). The `make targets` figures come from a run on
+this RTL made before the new invariants of the proofs `link` and `messages` were added to the
+testbench as assertions, and `make targets` has not been repeated since.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|

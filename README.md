@@ -87,9 +87,12 @@ Each figure below names the make target that measured it on this repository. The
 come from the `make test` step of `.ci/run` on a clean clone of this RTL and testbench, which built
 the testbench at the shipped size and passed every unit testbench and all 46 top-level tests of the
 list (50 in all). `random` seed 4, which `make targets` runs, also passes on that build with the
-strengthened feed of `random` (`make test TEST=random SEED=4`). The `make targets` figures come from a run on
-this RTL made before the new invariants of the proofs `link` and `messages` were added to the
-testbench as assertions, and `make targets` has not been repeated since.
+strengthened feed of `random` (`make test TEST=random SEED=4`). The targets of `make targets` other than
+`swap_under_load` were run again on that build, through `scripts/run_tests.py --list` with the
+other lines of `dv/tests/targets.txt`, and gave the figures below (`latency_soak` 200,004 messages
+with 169,174 records at L = 10 and spread 0). The 1,000 swaps of `swap_under_load` come from a run
+on this RTL made before the new invariants of the proofs `link` and `messages` were added to the
+testbench as assertions.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|

@@ -39,6 +39,12 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(KW_ROOT)/syn/pnr/macros.tcl
+# Each column of tiles has a routing channel on its pin side, 10 um wide by default. In kw_state
+# detailed routing found no path for 19 nets, clock and RAM data among them, all in the 4 um next
+# to the pins of one column of four state RAM tiles (about 800 M4 pins on one edge), so its
+# channels are 20 um wide. The grid of five columns still fits its core.
+KW_CHANNEL_kw_state = 20
+export KW_MACRO_CHANNEL ?= $(or $(KW_CHANNEL_$(KW_UNIT)),10)
 
 # Corners
 export CORNER = WC
@@ -84,3 +90,10 @@ export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/post_grt.tcl
 export KW_POST_GRT_HOLD_MARGIN ?= 10
+# kw_extract met hold at global route with 10 ps on its field outputs, a flop, an inverter and the
+# port buffer, and lost 15 ps of it at the fast corner to the extracted parasitics, which left
+# -5.2 ps at sign-off. After global route its output ports are repaired once more with a minimum
+# output delay 25 ps below that of syn/kw.sdc. Only the repair sees that; the constraints of
+# syn/kw.sdc are read again after it, and sign-off reads them too.
+KW_PORT_HOLD_MARGIN_kw_extract = 25
+export KW_PORT_HOLD_MARGIN ?= $(or $(KW_PORT_HOLD_MARGIN_$(KW_UNIT)),0)

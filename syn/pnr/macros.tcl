@@ -2,8 +2,8 @@
 
 # The fakeregfile tiles have every pin on their left edge, on M4. They are placed as a grid of
 # columns in the middle of the core, each column with a routing channel on its pin side, and
-# fixed there so that the macro placer leaves them.
-set channel 10.0
+# fixed there so that the macro placer leaves them. syn/config.mk sets the channel width per unit.
+set channel $::env(KW_MACRO_CHANNEL)
 set gap 2.0
 set max_rows 4
 

@@ -26,3 +26,30 @@ estimate_parasitics -global_routing
 puts [format "post_grt: worst hold slack %.1f ps, worst setup slack %.1f ps" \
   [expr {[sta::worst_slack_cmd min] * 1e12}] \
   [expr {[sta::worst_slack_cmd max] * 1e12}]]
+
+# Extra hold margin on the output ports
+# syn/config.mk gives a unit whose output ports lost hold from global route to extracted parasitics
+# a margin on them alone. The repair reads syn/kw.sdc again, lowers the minimum output delay of
+# every output by the margin, repairs hold and routes the changed nets, and then reads syn/kw.sdc
+# once more, so that the stages after it keep the repository's constraints.
+set port_margin $::env(KW_PORT_HOLD_MARGIN)
+if {$port_margin > 0} {
+  read_sdc $::env(SDC_FILE)
+  set_propagated_clock [all_clocks]
+  set_output_delay -clock clk {*}$::reference -min [expr {$::output_min - $port_margin}] $::outputs
+  estimate_parasitics -global_routing
+  puts [format "post_grt: %d output ports with %d ps more hold margin, worst hold slack %.1f ps" \
+    [llength $::outputs] $port_margin [expr {[sta::worst_slack_cmd min] * 1e12}]]
+  repair_timing -hold -hold_margin 0 -setup_margin $::env(SETUP_SLACK_MARGIN) \
+    -max_buffer_percent 100 -verbose
+  global_route -start_incremental
+  detailed_placement
+  global_route -end_incremental \
+    -congestion_report_file $::env(REPORTS_DIR)/congestion_post_port_hold_repair.rpt
+  read_sdc $::env(SDC_FILE)
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
+  puts [format "post_grt: constraints of %s read again, worst hold slack %.1f ps, worst setup slack %.1f ps" \
+    [file tail $::env(SDC_FILE)] [expr {[sta::worst_slack_cmd min] * 1e12}] \
+    [expr {[sta::worst_slack_cmd max] * 1e12}]]
+}

@@ -125,12 +125,11 @@ edge, what is registered for that beat's slot and which struct carries it.
 
 ``kw_extract`` gathers the key from the window in the cycle before E2 and registers it zero-filled
 above its length in ``keyq_t``. ``kw_instcam`` then has the whole cycle from E2 for the compare with
-256 entries, the lowest-index encoder and the state RAM address. This is the bitmapped CAM
-described in section 3.3, 主要贡献 (main contributions), of chapter 3,
-案例分析之二：可重构计算在数据挖掘中的应用 (case study 2, reconfigurable computing in data mining), in
-the reading report 高性能处理器体系结构-可重构计算专题-读书报告 (high-performance processor
-architecture, reconfigurable computing topic). Every entry compares the key at once, and the match
-vector is encoded into the instrument index.
+256 entries, the lowest-index encoder and the state RAM address. This is the bitmapped CAM of
+section 3.3 (Main contributions) of chapter 3 (Case study 2, reconfigurable computing in data
+mining) in the reading report High-Performance Processor Architecture, Reconfigurable Computing
+Topic, whose titles are translated here from the Chinese. Every entry compares the key at once, and
+the match vector is encoded into the instrument index.
 
 Four paths cross a unit boundary without a register, and each is deliberate. ``kw_instcam``'s
 encoder drives the state RAM read address (``camrd_t``). ``kw_node``'s bank next state drives
@@ -268,13 +267,13 @@ Contexts
 --------
 
 Every model store has two copies indexed by context id, and each stage reads the copy named by the
-slot it is working on. The two copies are the multi-context reconfiguration of section 1.2.3,
-按照重构方式分类 (classification by reconfiguration method), of chapter 1, 可重构计算概述
-(overview of reconfigurable computing), in the same reading report. The context id that travels
-with every slot, and the swap token on the first message of the new context, follow the pipeline
-reconfiguration of that section, in which the configuration moves down the pipeline stage by stage
-ahead of the data that uses it. Both copies are already loaded here, so only the context select
-travels, and each stage switches when the first slot of the new context reaches it.
+slot it is working on. The two copies are the multi-context reconfiguration of section 1.2.3
+(Classification by reconfiguration method) of chapter 1 (Overview of reconfigurable computing) in
+the same reading report. The context id that travels with every slot, and the swap token on the
+first message of the new context, follow the pipeline reconfiguration of that section, in which the
+configuration moves down the pipeline stage by stage ahead of the data that uses it. Both copies
+are already loaded here, so only the context select travels, and each stage switches when the first
+slot of the new context reaches it.
 
 The shadow write bus (``shw_t``) carries an image word address, the copy and the data. The readback
 bus (``rbq_t``) asks for four aligned words of one copy, and every contexted unit answers on its own
@@ -396,14 +395,14 @@ before placement) on this RTL.
      - ``score_i`` to the E9 port register
      - 719.8 ps
 
-The ``dirs_t`` crossing was first split evenly between ``kw_node`` and ``kw_tree``. The layout of
-``kw_node`` at the reduced layout build missed that split by 36.9 ps after clock tree synthesis, on
-the path from the context id of ``slot_i`` through its fanout, the configuration select and the bin
-select to ``dirs_o``, while the routed ``kw_tree`` needed about 650 ps of its 1,340 ps.
-``syn/kw.sdc`` therefore gives the producer 1,780 ps from the clock edge, which includes the
-registered port delay of ``slot_i``, and the consumer 1,000 ps. Both units were synthesized again
-with this split. The ``kw_node`` figure assumes that the context id of ``slot_i`` is driven
-ideally. It fans out to 96 loads, three per tree, so the block-level layout must buffer it.
+``syn/kw.sdc`` gives the producer of ``dirs_t`` 1,780 ps from the clock edge, which includes the
+registered port delay of ``slot_i``, and the consumer 1,000 ps. An even split of the period was
+missed by 36.9 ps in the layout of ``kw_node`` at the reduced layout build after clock tree
+synthesis, on the path from the context id of ``slot_i`` through its fanout, the configuration
+select and the bin select to ``dirs_o``. The routed ``kw_tree`` needed about 650 ps of its 1,340 ps
+at that split. The figures in the table come from synthesis with the current split. The
+``kw_node`` figure assumes that the context id of ``slot_i`` is driven ideally. It fans out to 96
+loads, three per tree, so the block-level layout must buffer it.
 
 Storage
 -------

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements before design work. Concrete cases were
 worked through it and its budgets were recomputed. Rows 12 to 16 were found later in the
 architecture, and rows 17 and 18 during timing and proof work. Each row gives the failing case,
-its severity, the fix now in the design and the test or run that covers it. Test names are those of
+its severity, the fix now in the design and the test or run named for it. Test names are those of
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
 
 .. list-table::
@@ -33,7 +33,7 @@ its severity, the fix now in the design and the test or run that covers it. Test
      - Slots: from extraction on, each cycle serves exactly one message. A message that starts at
        byte 1 or later is handled from the next beat, with its first partial beat taken from the
        32-byte window.
-     - ``shared_beat``
+     - ``shared_beat``. No cover point shows two messages of different contexts in one beat.
    * - 3
      - A field that ends after the trigger but inside the trigger beat steers the trees at one
        alignment and not at another.
@@ -57,9 +57,11 @@ its severity, the fix now in the design and the test or run that covers it. Test
      - ARM on an idle line waits for a message that never comes, and the swap token can land on a
        message of a datagram the filter rejects a cycle later.
      - medium
-     - In-flight counts per context; ``SWAPPED`` as soon as the old count is zero; the token goes on
-       an accepted message only; a second ARM while pending gets SLVERR.
-     - ``swap``, ``ctx`` unit test
+     - ``kw_ctx`` counts the messages in flight of each context and shows ``SWAPPED`` as soon as
+       the old count is zero. The token goes on an accepted message only, and a second ARM while
+       pending gets SLVERR.
+     - ``swap``, ``ctx`` unit test. No test aims an ARM just before a datagram that the filter
+       rejects, and no cover point records that case.
    * - 7
      - CAM slot 5 is rewritten from key A to key B while a message for A is in flight. Its update
        lands in B's state and is forwarded to the next B message.

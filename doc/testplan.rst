@@ -241,7 +241,7 @@ Tests
    * - ``shared_beat``
      - two types with descriptor 5 at different offsets ending and starting in one beat, with swaps
        between two models with different pool maps
-     - shared beats across contexts
+     - trigger and next field in one beat
    * - ``field_after_trigger``
      - one message at all 16 alignments, with features on fields after the trigger; every decision
        must have the same score
@@ -446,7 +446,7 @@ also checks from the same data that the tests of the CI list reach every point t
 reached, and fails naming the points missed, or a line of the list that is not in
 ``dv/tests/tests.txt``. Run it after a change to the RTL or the tests. CI does not run the whole
 list, so in CI a stale list still has to meet the targets but can reach fewer points without
-failing, and the results below come from ``make coverage``.
+failing.
 
 Exclusions
 ~~~~~~~~~~
@@ -527,16 +527,19 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
 Results
 ~~~~~~~
 
-The run below passed every one of the 45 tests that the list held then and excluded 62 points: 51
-on property declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant function of
+The table below comes from ``make coverage-ci`` in the CI run of this RTL and testbench, which
+passed the 10 tests of the CI list (build 225 s, tests 47 s). It excluded 62 points: 51 on
+property declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant function of
 ``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. Every
 point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
-``kw_mux`` has branch points only, because its logic is continuous assignments. The run took
-1,794 s on a shared 8-core machine (build 491 s, tests 1,300 s). A later ``make coverage NPROC=2`` of all
-46 tests, with ``score_limits``, passed with the same figures, and ``score_limits`` reaches no
-point that the other tests miss (tests 542 s on a shared machine).
+``kw_mux`` has branch points only, because its logic is continuous assignments.
 
-.. list-table:: ``make coverage NPROC=2`` at ``KW_CFG_SMALL``
+The last ``make coverage NPROC=2`` of the whole list (46 tests, tests 542 s on a shared machine)
+passed with the same figures, and ``score_limits`` reaches no point that the other tests miss. It
+ran before ``lane_alignment``, ``random`` and ``same_instrument`` were strengthened and has not been
+repeated, so the CI list has not been checked against the current tests.
+
+.. list-table:: ``make coverage-ci`` at ``KW_CFG_SMALL``, CI run of this RTL and testbench
    :header-rows: 1
 
    * - File
@@ -615,10 +618,9 @@ point that the other tests miss (tests 542 s on a shared machine).
      - 715/715 (100.0%)
      - 529/529 (100.0%)
 
-``make coverage-ci`` reached the same figures from the 10 tests of the CI list in 247 s with the
-build reused. The list was chosen from the earlier run at -O0 in the table below, and after the
-run above ``make coverage`` found that it still reaches all 944 points that the whole list
-reached.
+An earlier ``make coverage-ci`` with the build reused reached the same figures in 247 s. The CI
+list was chosen by ``make coverage-select`` from an earlier run of the whole list, and the last
+``make coverage`` found that it still reaches all 944 points that the whole list reached.
 
 The times below were measured on 8 cores shared with other jobs. The runs with ``NPROC=2`` saw a
 load average of 20 to 50. The run with ``NPROC=8`` started at a load average of 8 from other jobs,
@@ -928,7 +930,7 @@ about 500 bytes or more land again in every slot once the slot offset saturates 
 scan does not see the ninth bit of the end, because the readback returns the offset in 8 bits, so
 it would not reject such a descriptor if the rest of its word matched the expected image.
 
-The proofs leave out the following, and simulation covers them:
+The proofs leave out the following, which only simulation checks:
 
 * Datapath values (fields, state words, features, bins, leaves, score, CAM match) are free or
   unconstrained. No property states a value.
@@ -1199,16 +1201,16 @@ rows 13, 19 and 31 were killed by their first tests. Because ``random`` now draw
 every row but 26 also ran again in one guarded build (``scripts/mutants.py guarded --jobs 2`` with
 the 29 row numbers).
 
-In the last guarded run, each of the 27 rows that also has an own-copy result got the same verdict
-as on its own copy. The failure messages of rows 1, 5, 7, 14, 15, 23, 25 and 29 differ between the
-two runs, because the RTL and the properties of ``dv/formal/kw_props.sv`` changed in between. The
-assertion lines moved, row 1 is now stopped by an assertion of ``kw_ingress.sv`` instead of a record
-mismatch, row 15 by a property of ``kw_props.sv`` instead of an assertion of ``kw_extract.sv``, and
-row 7 fails on another expected ``SHADOW`` word. Row 2 fails on another image CRC, because
-``random`` draws another model than in its own-copy run. 28 rows are killed, and rows 4 and 21
-survive and are proved equivalent by eqy (see the notes in the table). No row is waived. Row 26 in
-``dv/mutants/results_guarded.tsv`` comes from the earlier guarded run of every row, because the
-script keeps the results of rows that a run does not select.
+``dv/mutants/results_guarded.tsv`` holds the ``make mutants`` step of the CI run of this RTL and
+testbench, which ran the 29 guarded rows and row 26 on its own copy. Each of the 28 rows that also
+has an own-copy result got the same verdict as on its own copy. The failure messages of rows 1, 5,
+7, 14, 15, 23, 25 and 29 differ between the two runs, because the RTL and the properties of
+``dv/formal/kw_props.sv`` changed in between. The assertion lines moved, row 1 is now stopped by an
+assertion of ``kw_ingress.sv`` instead of a record mismatch, row 15 by a property of
+``kw_props.sv`` instead of an assertion of ``kw_extract.sv``, and row 7 fails on another expected
+``SHADOW`` word. Row 2 fails on another image CRC, because ``random`` draws another model than in
+its own-copy run. 28 rows are killed, and rows 4 and 21 survive and are proved equivalent by eqy
+(see the notes in the table). No row is waived.
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` with the line numbers held there, which the
 script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``kw_binner.sv:90``,

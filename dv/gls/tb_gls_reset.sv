@@ -112,7 +112,7 @@ module tb_gls_reset;
   int checks;
   int edges_high;
 
-  // Count one control output that is unknown, or not at the value the specification gives
+  // Count a control output that is unknown or not at its expected value
   task automatic check(input string name, input logic [1:0] value, input int width,
                        input logic [1:0] expected, input bit exact, input string phase);
     logic [1:0] bits;

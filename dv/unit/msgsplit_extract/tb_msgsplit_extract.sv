@@ -215,7 +215,7 @@ module tb_msgsplit_extract;
     return value;
   endfunction
 
-  // Frame parse of the specification
+  // Frame parse model
   typedef struct {
     int datagram;
     int processed;

@@ -1,0 +1,667 @@
+Kawau-GBDT implementation
+=========================
+
+Kawau-GBDT is synthesized and laid out unit by unit with the OpenROAD flow scripts (ORFS) on ASAP7,
+against one set of constraints, ``syn/kw.sdc``, at a clock period of 2.78 ns. ``make synth`` times
+every unit at the shipped size before placement, and ``make pnr`` lays each unit out at a layout
+build of the configuration struct and signs it off at the slow (WC) and fast (BC) corners.
+``make gls`` synthesizes the whole block at a reduced build for a gate-level check.
+
+Synthesis
+---------
+
+Synthesis flow
+~~~~~~~~~~~~~~
+
+``make synth`` synthesizes every unit of the shipped build on its own and times each netlist with
+OpenSTA at the slow corner against ``syn/kw.sdc``. ``make synth-unit UNIT=<unit>`` does the same
+for one unit. Extraction and the flat units use the slang front end, and units with kept blocks use
+the Yosys reader. Synthesis runs with ``-noabc``, and the RAMs are fakeregfile tiles behind
+``kw_ram_1r1w``. Each unit is elaborated inside ``kw_top``, so its struct ports have their
+full-size widths.
+
+The per-tree node banks (``kw_node_tree``), the pool rows of 32 comparators (``kw_binner_group``)
+and the feature lanes (``kw_feature_lane``) are kept as modules. Identical copies are merged, and
+ORFS maps each once with ``SYNTH_HIERARCHICAL=1``, because ABC did not finish within an hour on the
+flat netlists. Extraction keeps one ``kw_feature_lane``, one ``kw_binner_group`` and one
+``kw_node_tree``, and OpenROAD then links the netlist flat, so every later stage of the layout
+works on the whole unit.
+
+``make synth-unit UNIT=kw_front`` synthesizes ``kw_ingress``, ``kw_msgsplit`` and ``kw_extract``
+together, so that the front-end paths are timed whole. A registered unit port is given a fifth of
+the period on each side, and the four unit outputs that are not registered share one period with
+the unit that they drive, as ``syn/kw.sdc`` states. The timing is before placement (ideal clock, no
+wire load). Only data pins and outputs are checked, because the reset net is not buffered yet.
+``scripts/synth_table.py`` prints the figures of a unit and its slack per stage edge.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+The figures come from ``make synth-unit UNIT=<unit>`` runs on this RTL, one unit at a time on a
+machine shared with layout jobs. Every unit but ``kw_binner`` was run again on this RTL and gave
+the same figures as before, except ``kw_node`` (its node walk is now a loop) and ``kw_tree`` (its
+side of the node to tree crossing is now 1,000 ps). The ``kw_binner`` figures come from an earlier
+run on the same RTL.
+
+.. list-table:: ``make synth-unit UNIT=<unit>`` at the shipped size
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Note
+   * - ``kw_ingress``
+     - 7,742
+     - 2,097
+     - 1,356
+     - +532.0
+     -
+   * - ``kw_msgsplit``
+     - 2,550
+     - 258
+     - 314
+     - +723.1
+     -
+   * - ``kw_extract``
+     - 94,236
+     - 9,897
+     - 11,247
+     - +682.7
+     -
+   * - ``kw_front`` (the three above)
+     - 104,877
+     - 12,251
+     - 12,892
+     - +1,053.5
+     -
+   * - ``kw_instcam``
+     - 118,714
+     - 16,808
+     - 15,985
+     - +508.4
+     -
+   * - ``kw_state``
+     - 38,610
+     - 4,848
+     - 10,555
+     - +397.1
+     - 20 RAM tiles
+   * - ``kw_feature``
+     - 135,840
+     - 5,146
+     - 14,235
+     - +938.1
+     -
+   * - ``kw_binner``
+     - 1,399,247
+     - 60,998
+     - 148,077
+     - +711.9
+     - The generate form of the comparators of each row gave 1,404,911 cells and +716.4 ps.
+   * - ``kw_node``
+     - 1,087,434
+     - 48,428
+     - 124,105
+     - +538.5
+     - The same with and without the constant propagation that ``syn/config.mk`` now sets for
+       ``kw_node``, because at this size no bin is constant. The run took 7.3 min and 4.2 GB, most
+       of it OpenSTA on the flat netlist.
+   * - ``kw_tree``
+     - 503,284
+     - 66,506
+     - 61,614
+     - +468.0
+     - 20 min, 1.9 GB
+   * - ``kw_align``
+     - 22,803
+     - 3,856
+     - 3,052
+     - +719.8
+     -
+   * - ``kw_ctx``
+     - 4,863
+     - 511
+     - 676
+     - +1,624.0
+     -
+   * - ``kw_csr``
+     - 15,084
+     - 2,725
+     - 2,185
+     - +1,558.0
+     -
+
+Stage edges
+~~~~~~~~~~~
+
+The table gives, for each stage edge, the worst setup slack of the paths that end there, from the
+same ``make synth-unit`` runs.
+
+.. list-table:: Worst setup slack per stage edge
+   :header-rows: 1
+
+   * - Edge
+     - Slack (ps)
+     - Unit and path
+   * - E0
+     - +2,144.0
+     - ``kw_ingress``, ``s_axis_tvalid`` to its capture flop with no logic between (the data,
+       keep, last and user bits have +2,157.6)
+   * - E1
+     - +1,089.9
+     - ``kw_front``, type entry registers of ``kw_extract`` (alone, ``kw_msgsplit`` has +723.1
+       from the payload end crossing and ``kw_extract`` +775.8)
+   * - E2
+     - +1,053.5
+     - ``kw_front``, field overflow count of ``kw_extract`` (alone, ``kw_extract`` has +682.7 on
+       the field overflow count and +979.1 on the lane selects)
+   * - E3
+     - +397.1
+     - ``kw_state``, the state RAM side of the CAM crossing (the ``kw_instcam`` side has +508.4)
+   * - E4
+     - +1,265.9
+     - ``kw_feature``, field minus offset (``kw_state`` +1,352.8)
+   * - E5
+     - +1,176.9
+     - ``kw_feature``, feature values (``kw_state`` +1,277.5). The ``kw_binner`` lane selects
+       were not timed in its last run.
+   * - E6
+     - +711.9
+     - ``kw_binner``, bins per feature
+   * - E7
+     - +468.0
+     - ``kw_tree`` side of the node to tree crossing (``dirs_t``, 1,000 ps), through the leaf
+       select to the leaf registers. The ``kw_node`` side (1,780 ps) has +538.5 and the node banks
+       +1,516.7.
+   * - E8
+     - +1,768.5
+     - ``kw_tree``, carry-save sum with the action thresholds (the threshold sums of each
+       instrument)
+   * - E9
+     - +719.8
+     - ``kw_align``, from the ``score_t`` crossing to the port register (the side of
+       ``kw_tree`` has +983.5)
+   * - E10
+     - +2,005.0
+     - ``kw_align``, from the port register to ``m_dec_data``
+
+Drive of the node to tree crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``kw_node`` side of the crossing is timed with the context id of ``slot_i`` driven ideally, as
+every input port is. That bit reaches 96 loads, three per tree. Driven by one ``BUFx12f`` the side
+keeps +421.9 ps, and driven by one ``BUFx2`` it drops to -56.4 ps. These two figures come from
+OpenSTA run by hand on the flattened netlist of ``make synth-unit UNIT=kw_node``, with
+``set_driving_cell`` on that port, and not from a make target. The crossing therefore relies on the
+layout of the whole block buffering that net, and no layout here shows it at the shipped size. Only
+the reduced layout build (one tree) of ``kw_node`` has been laid out.
+
+Gate-level netlist
+~~~~~~~~~~~~~~~~~~
+
+``make gls`` synthesizes the whole ``kw_top`` at ``KW_CFG_SMALL`` with ORFS, runs ``smoke`` and
+``random`` seed 1 on its netlist in Verilator, and resets the netlist from unknown state in Icarus.
+In its last run the netlist had 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of
+setup slack before placement at the slow corner. Both tests passed, with every record compared bit
+for bit at L = 10 and spread 0 (762 records in ``random``). ``random`` seed 1 ran as it was before
+its feed gave most features thresholds. In Icarus 11 of the 14 valid, ready and response bits are
+unknown before reset. All 14 are known and at their specified values from the fall of ``rst_n``
+through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run
+took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to
+7.7 GB. At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an estimate from the
+unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine.
+
+Layout
+------
+
+Layout flow
+~~~~~~~~~~~
+
+``make pnr`` lays out each unit on its own with the stock ORFS flow, from one configuration
+(``syn/config.mk``) and one set of constraints (``syn/kw.sdc``). The whole block is far past 40,000
+cells at every build that the testbench runs (609,055 cells at ``KW_CFG_SMALL``, from
+``make gls``), so it is laid out unit by unit. Six units use the layout build ``KW_CFG_PNR``
+(8 trees, 256 comparators and the shipped size of everything else). The six that pass 40,000 cells
+at that build (``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and
+``kw_tree``) use the reduced layout build ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators,
+64 instruments, 4 types of 8 descriptors, 8 features and 2 feature lanes), which brings each of
+them under 40,000 cells (see `Reduced layout build`_).
+
+Each unit is elaborated inside ``kw_top`` as for synthesis, then placed, given a clock tree and
+routed. ``syn/pnr/report.tcl`` checks the result with OpenRCX parasitics at both corners, against
+the constraints of the repository rather than the copy that the flow took at its start. The target
+fails on an unrouted net, a router violation, or negative setup or hold slack at either corner,
+as the layout requirement states. ``syn/pnr/report.tcl`` also counts and prints the slew and
+capacitance violations after detailed routing, but the target does not fail on them.
+
+``make pnr UNIT=<unit> NUM_CORES=<n>`` lays out one unit with n threads, and its reports are in
+``<BUILD_DIR>/pnr/<unit>/``. ``PNR_RESUME=1`` continues a stopped layout after its last finished
+stage. That is sound only when no setting in ``syn/config.mk`` has changed, because ORFS does not
+see such a change (it does redo the stages after a changed ``syn/kw.sdc``).
+
+Port delays are taken from the clock arrival at one of the unit's own flops, so that after clock
+tree synthesis the registers beyond the ports see the insertion delay of the unit at each corner,
+as they would on a balanced clock tree. ``syn/kw.sdc`` sets a minimum input delay of 20 ps and a
+minimum output delay of -20 ps, which is a 20 ps hold requirement at the port, and it applies the
+whole 50 ps clock uncertainty to hold as well as to setup.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+The settings are made in ``syn/config.mk``, which gives the reason for each unit value, or in the
+script that the table names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Units and value
+     - Reason
+   * - Utilization (``CORE_UTILIZATION``)
+     - 40 by default, 20 for ``kw_msgsplit`` and ``kw_ctx``, 30 for ``kw_ingress``, 35 for
+       ``kw_state``, 25 for ``kw_instcam`` and ``kw_extract``
+     - A unit with many ports for its logic needs a die edge that holds every pin. The two
+       congested units need spare tracks (see `Routing congestion`_).
+   * - Placement density (``PLACE_DENSITY``)
+     - 0.60 by default, 0.45 for ``kw_instcam`` and ``kw_extract``
+     - Spare tracks for detailed routing in the two congested units.
+   * - Global route layer adjustment (``KW_LAYER_ADJUSTMENT``, ``syn/pnr/fastroute.tcl``)
+     - 0.25 by default, 0.40 for ``kw_instcam`` and ``kw_extract``
+     - Global route derates every layer, to leave the detailed router spare tracks.
+   * - Repair margins (``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``)
+     - 20 ps for setup, 10 ps for hold, 0 ps for hold in ``kw_state``
+     - In ``kw_state`` a 10 ps margin makes the first hold repair pass visit about 4,000
+       endpoints one buffer at a time, and the port paths that need a second pass wait behind
+       them.
+   * - Buffer cap of the repair (``syn/pnr/repair.tcl``)
+     - as many buffers as the unit has instances
+     - Every port that reaches a flop through no logic needs hold buffers of its own.
+   * - Hold check after global route (``syn/pnr/post_grt.tcl``, ``KW_POST_GRT_HOLD_MARGIN``)
+     - every unit, 10 ps
+     - The incremental route after the repair of the flow can move hold by 20 ps or more near the
+       RAM tiles. While any endpoint is negative with global route parasitics, hold is repaired
+       to 10 ps and the changed nets are routed again, at most three times.
+   * - Output port hold margin (``KW_PORT_HOLD_MARGIN``, ``syn/pnr/post_grt.tcl``)
+     - 0 by default, 25 ps for ``kw_extract``
+     - After the hold check, the output ports are repaired once more with the minimum output
+       delay of every output lowered by 25 ps, and the changed nets are routed again. The script
+       then reads ``syn/kw.sdc`` again, so the later stages and sign-off use the constraints of
+       the repository. It is meant for the hold miss of ``kw_extract`` (see `kw_extract`_).
+   * - RAM tile channels (``KW_MACRO_CHANNEL``, ``syn/pnr/macros.tcl``)
+     - 10 um by default, 20 um for ``kw_state``
+     - The 20 RAM tiles of ``kw_state`` are placed as a fixed grid in the middle of the core, with
+       a routing channel on the pin side of each column. At 10 um the detailed route of
+       ``kw_state`` found no path for 19 nets (see `kw_state`_).
+   * - Constant propagation into kept blocks (``SYNTH_OPT_HIER``)
+     - ``kw_node``
+     - Without it about half of the cells of ``kw_node_tree`` selected and compared constant bins
+       (see `kw_node`_).
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` runs (n = 2 to 5) on this RTL. Several
+layouts, a gate-level run or a CI run shared the 8-core machine with them, so the times are well
+above those of an idle machine. Slack is the worst slack with the total negative slack in
+brackets, in ps. Cells include the buffers that the flow inserts, and area is that of cells and
+RAM tiles.
+
+The ``kw_msgsplit``, ``kw_ctx``, ``kw_ingress``, ``kw_csr``, ``kw_align`` and ``kw_feature`` runs
+and the earlier attempts of ``kw_state`` predate the hold check after global route, which acts
+only where hold is negative after global route. They also predate the split of the node to tree
+crossing in ``syn/kw.sdc``, which does not touch their ports. The ``kw_csr`` row comes from a run
+on the same ``kw_csr`` RTL and flow settings, made before the front-end constraints of
+``syn/kw.sdc`` changed, which do not apply to its ports.
+
+The ``kw_state`` and ``kw_extract`` rows come from the earlier settings, before the 20 um channels
+and the output port hold margin. Layouts of both units with the new settings are running.
+
+.. list-table:: ``make pnr UNIT=<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Router violations
+     - Time
+     - Memory
+     - Result
+   * - ``kw_msgsplit``
+     - ``KW_CFG_PNR``
+     - 3,832
+     - 409
+     - +485.2 (0)
+     - +950.8 (0)
+     - +45.8 (0)
+     - +5.5 (0)
+     - 0
+     - 29 min
+     - 1.9 GB
+     - pass
+   * - ``kw_ctx``
+     - ``KW_CFG_PNR``
+     - 6,921
+     - 827
+     - +1,268.9 (0)
+     - +1,775.5 (0)
+     - +52.5 (0)
+     - +5.3 (0)
+     - 0
+     - 49 min
+     - 3.0 GB
+     - pass
+   * - ``kw_ingress``
+     - ``KW_CFG_PNR``
+     - 16,943
+     - 2,079
+     - +332.3 (0)
+     - +884.3 (0)
+     - +51.5 (0)
+     - +3.8 (0)
+     - 0
+     - 112 min
+     - 4.4 GB
+     - pass
+   * - ``kw_csr``
+     - ``KW_CFG_PNR``
+     - 22,100
+     - 2,690
+     - +1,296.4 (0)
+     - +1,770.9 (0)
+     - +53.3 (0)
+     - +6.2 (0)
+     - 0
+     - 124 min
+     - 6.7 GB
+     - pass, from an earlier run on the same RTL and settings
+   * - ``kw_align``
+     - ``KW_CFG_PNR``
+     - 27,753
+     - 3,467
+     - +547.4 (0)
+     - +707.5 (0)
+     - +47.8 (0)
+     - +4.7 (0)
+     - 0
+     - 144 min
+     - 6.8 GB
+     - pass
+   * - ``kw_feature``
+     - ``KW_CFG_PNR_REDUCED``
+     - 26,279
+     - 2,899
+     - +794.4 (0)
+     - +1,561.5 (0)
+     - +37.7 (0)
+     - +4.8 (0)
+     - 0
+     - 156 min
+     - 6.3 GB
+     - pass
+   * - ``kw_binner``
+     - ``KW_CFG_PNR_REDUCED``
+     - 22,151
+     - 2,597
+     - +569.5 (0)
+     - +1,371.1 (0)
+     - +38.3 (0)
+     - +2.0 (0)
+     - 0
+     - 120 min
+     - 6.6 GB
+     - pass
+   * - ``kw_tree``
+     - ``KW_CFG_PNR_REDUCED``
+     - 19,954
+     - 2,444
+     - +299.2 (0)
+     - +651.7 (0)
+     - +56.4 (0)
+     - +5.1 (0)
+     - 0
+     - 108 min
+     - 6.1 GB
+     - pass, laid out with the earlier even split of ``dirs_t`` (+689.2 and +1,041.7 ps setup
+       then) and signed off again against the current split
+   * - ``kw_instcam``
+     - ``KW_CFG_PNR_REDUCED``
+     - 34,545
+     - 4,544
+     - +253.1 (0)
+     - +754.8 (0)
+     - +48.0 (0)
+     - +5.1 (0)
+     - 0
+     - 195 min
+     - 11.5 GB
+     - pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40)
+   * - ``kw_extract``
+     - ``KW_CFG_PNR_REDUCED``
+     - 40,630
+     - 4,458
+     - +443.8 (0)
+     - +1,336.4 (0)
+     - +52.6 (0)
+     - -5.2 (-24.9)
+     - 0
+     - 250 min, of which about 34 min paused
+     - 12.3 GB
+     - miss at the earlier settings (second attempt, utilization 25, density 0.45, layer
+       adjustment 0.40, no output port hold margin): hold at the fast corner after sign-off
+       parasitics
+   * - ``kw_state``
+     - ``KW_CFG_PNR``
+     - 50,518 at global route
+     - 11,329 before the hold check
+     - +211.7 (0) at global route
+     - +478.5 (0) at global route
+     - +49.9 (0) at global route
+     - +8.2 (0) at global route
+     - detailed route stopped by 19 unroutable nets
+     - 167 min to global route, 14 min of detailed routing
+     - 13.3 GB
+     - miss at the earlier settings (fourth attempt, 10 um channels): the detailed router found no
+       path for 19 nets in the routing channel of one column of RAM tiles
+   * - ``kw_node``
+     - ``KW_CFG_PNR_REDUCED``
+     - 17,481
+     - 2,128
+     - +171.0 (0)
+     - +664.1 (0)
+     - +49.7 (0)
+     - +5.9 (0)
+     - 0
+     - 111 min
+     - 5.4 GB
+     - pass (third attempt, constants propagated into ``kw_node_tree``)
+
+Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps
+that the repair aims for, because the OpenRCX parasitics of sign-off take about half of the margin
+(in ``kw_extract`` they took all of it, see `kw_extract`_).
+The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or
+from a flop to a port through no logic. ``syn/kw.sdc`` takes the port-delay reference from the
+first flop of the unit by name, which in ``kw_state`` arrived 27 ps earlier than the endpoint flop.
+A hold uncertainty of its own, with a written reason, would cut the buffers, and it has not been
+tried. Every unit that passes has no slew or capacitance violation at sign-off.
+
+kw_binner and kw_tree
+~~~~~~~~~~~~~~~~~~~~~
+
+``kw_binner`` and ``kw_tree`` ran through in one ``make pnr`` each. Their make runs reported a
+failure after the sign-off had passed, because ``scripts/orfs.sh`` was changed while they ran and
+bash read the changed file at the old offset. ``kw_tree`` was then signed off again against the
+current constraints with the sign-off step of ``make pnr`` (``syn/pnr/report.tcl`` on the routed
+database).
+
+Routing congestion
+~~~~~~~~~~~~~~~~~~
+
+``kw_instcam`` and ``kw_extract`` did not finish detailed routing in their earlier attempts at
+utilization 40, density 0.60 and the default layer adjustment of 0.25. Their violations fell on
+every pass, but 813 and 1,627 were left after more than three hours. Global route had no overflow,
+but it filled every allowed M2 track in 6 to 9% of the gcells.
+
+The wiring comes from the logic rather than from one region. In ``kw_instcam`` the 64 key flops of
+each entry sit together while every key bit reaches all entries, so the commit key and entry
+selects (26% of the global route wire), the lookup key (17%) and the key readback multiplexer (23%)
+cross the whole array, against 10% for the compare. In ``kw_extract`` the E3 field gather, 64 byte
+multiplexers of 32 inputs fed by the 256-bit window, takes 55% of the wire, and the densest gcells
+are at the west edge where the window enters. 77% of the violations of the first detailed route
+pass in ``kw_instcam`` are on M2, mostly end-of-line spacing next to cell pins. The M2 figures and
+these shares were measured by hand with OpenROAD on the global route databases and detailed route
+reports of these layouts, outside the make targets.
+
+With utilization 25, density 0.45 and a layer adjustment of 0.40 both units routed.
+
+.. list-table:: Detailed route violations after each pass, ``make pnr UNIT=<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Utilization, density, layer adjustment
+     - Violations after each pass
+     - Result
+   * - ``kw_instcam``, earlier attempts
+     - 40, 0.60, 0.25
+     - falling on every pass, 813 left after more than three hours
+     - stopped
+   * - ``kw_instcam``, third attempt
+     - 25, 0.45, 0.40
+     - 6,813, 810, 356, 2, 0
+     - pass
+   * - ``kw_extract``, earlier attempts
+     - 40, 0.60, 0.25
+     - falling on every pass, 1,627 left after more than three hours
+     - stopped
+   * - ``kw_extract``, second attempt
+     - 25, 0.45, 0.40
+     - 9,168, 1,219, 624, 8, 0
+     - hold miss at the fast corner
+
+kw_extract
+~~~~~~~~~~
+
+The second attempt of ``kw_extract`` routed with no violation and met setup, but missed hold at
+the fast corner after sign-off by 5.2 ps (total -24.9 ps). The failing paths run from the
+``field_o`` flops through an inverter and the output buffer to the ``field_o`` ports, against the
+20 ps hold requirement at the port and the 50 ps clock uncertainty. The hold repair of the flow
+left them at its 10 ps margin with global route parasitics, and the OpenRCX parasitics of sign-off
+took at least 15 ps of that. Its detailed route was paused twice, for about 17 minutes each, to
+keep three detailed routes within the memory of the machine.
+
+``syn/config.mk`` now sets ``KW_PORT_HOLD_MARGIN`` to 25 for ``kw_extract``, so its output ports
+are repaired once more at global route with the minimum output delay lowered by 25 ps. A layout
+with this setting is running. A hold uncertainty of its own has not been tried.
+
+kw_state
+~~~~~~~~
+
+``kw_state`` repairs hold after clock tree synthesis to zero slack. At global route the repair of
+the flow ends at +0.03 ps, but the incremental route after it leaves RAM write pins at -23.4 ps at
+the fast corner (``pending_words_q[333]`` to the ``wdata_in[13]`` pin of a tile). The check after
+global route repairs hold with the global route parasitics to the usual 10 ps margin and routes the
+changed nets again.
+
+.. list-table:: Hold check after global route, fourth attempt of ``make pnr UNIT=kw_state``
+   :header-rows: 1
+
+   * - Pass
+     - Worst hold slack before the pass (ps)
+   * - 1
+     - -23.4
+   * - 2
+     - -8.3
+   * - 3
+     - -2.9
+   * - after the third
+     - +8.2
+
+After the check the setup slack was +211.7 ps, and 6 pins were over the slew limit. The fourth
+attempt repeated these figures of an earlier attempt exactly, and its check took 44 minutes.
+
+Its detailed route then stopped after 14 minutes with ``DRT-0255``. The maze router found no path
+for 19 nets, all in routing boxes at x = 103.7 to 107.7 um. That is the 10 um channel on the pin
+side of the grid column that holds the tiles ``u_state_ram.g_row[1].g_column[0]`` to ``[3]``. The
+failing pins are their ``wdata_in``, ``wmask_in``, ``rdata_out``, ``waddr_in`` and ``rclk`` pins and
+two cells next to them. Each column of four tiles brings about 800 pins, all on M4 on one edge,
+into a channel 10 um wide, and the router also warned that no routing track passes through the
+centre of at least 1,000 tile pins. The detailed route was run with 5 threads after the layout was
+resumed from its global route (``make pnr UNIT=kw_state PNR_RESUME=1``), because the first 2-thread
+start of it was stopped to give it the cores of a paused route.
+
+``syn/config.mk`` now sets ``KW_MACRO_CHANNEL`` to 20 for ``kw_state``, so its channels are 20 um
+wide. That needs a layout from the floorplan on, and that layout is running.
+
+kw_node
+~~~~~~~
+
+``kw_node`` missed setup in its first attempt with the even split of the node to tree crossing
+(-54.0 ps during the repair at global route, on all 63 ``dirs_o`` bits, from the context id of
+``slot_i``). The routed ``kw_tree`` needs about 650 ps of its side, so ``syn/kw.sdc`` gives
+``kw_node`` 1,780 ps from the clock edge (which includes the 556 ps port delay of ``slot_i``) and
+``kw_tree`` 1,000 ps.
+
+In the second attempt 2,296 pins inside the kept ``kw_node_tree`` were over the 320 ps slew limit,
+and ``repair_design`` repaired none of them. ``kw_node`` pads the bins of its features to 32
+feature codes with zeros, and hierarchical synthesis mapped ``kw_node_tree`` without those
+constants, so about half of its cells selected and compared constant bins fed from tie cells.
+Timing treats such nets as constant, and ``repair_design`` skips a constant driver.
+``syn/config.mk`` now sets ``SYNTH_OPT_HIER`` for ``kw_node``, so that ORFS propagates the constants
+into the kept block before mapping. The unit shrinks from 34,222 to 16,688 cells at synthesis and
+has no slew violation after placement, clock tree synthesis or global route.
+
+Reduced layout build
+~~~~~~~~~~~~~~~~~~~~
+
+The sizes of ``KW_CFG_PNR_REDUCED`` were chosen from trial syntheses of the six units at smaller
+builds of the configuration struct, so that each falls under 40,000 cells. The table gives ORFS
+synthesis cell counts at both layout builds. The ``kw_extract``, ``kw_instcam`` and ``kw_feature``
+figures at ``KW_CFG_PNR`` are those of ``make synth-unit`` at the shipped size, which is the same
+build for these units, because ``KW_CFG_PNR`` changes only trees and comparators. The other figures
+come from trial syntheses with ``scripts/orfs.sh synth`` and from the synthesis step of
+``make pnr UNIT=<unit>``, and which of the two gave each figure is not recorded.
+
+At the reduced build the carry-save sum of ``kw_tree`` and the context select of ``kw_node`` are
+far smaller than at the shipped size, so their layout says little about stage edges E7 and E8,
+which rest on the synthesis figures.
+
+.. list-table:: ORFS synthesis cell counts
+   :header-rows: 1
+
+   * - Unit
+     - ``KW_CFG_PNR``
+     - ``KW_CFG_PNR_REDUCED``
+   * - ``kw_extract``
+     - 97,889 (an earlier RTL)
+     - 36,865
+   * - ``kw_instcam``
+     - 118,714
+     - 30,140
+   * - ``kw_feature``
+     - 138,265 (before its rewrite into lanes)
+     - 23,890
+   * - ``kw_binner``
+     - not synthesized (1,399,247 at the shipped size)
+     - 19,479
+   * - ``kw_node``
+     - 271,391 (before constants were propagated into ``kw_node_tree``)
+     - 16,688
+   * - ``kw_tree``
+     - not synthesized (503,284 at the shipped size)
+     - 17,009
+
+Front-end crossings
+~~~~~~~~~~~~~~~~~~~
+
+``split_t.current`` passes the ``kw_ingress`` capture flops through ``kw_msgsplit`` without logic,
+and the payload end (``beat_end_t``) is split 1,400 ps (``kw_ingress``) to 1,380 ps
+(``kw_msgsplit``). Each unit meets its side of these budgets after layout, but the wire between
+unit floorplans is only in the budgets, and the three front-end units have been timed together
+(``kw_front``) only before placement. The ``valid`` and ``start`` fields of ``beat_t`` pass one AND
+gate after their flops and are budgeted as registered.

@@ -106,7 +106,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 46 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 48 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -230,6 +230,16 @@ Tests
      - a two-byte little-endian length field at offset 15, whose second byte is read as 0, and a
        third of the frames with a UDP length under 8
      - length field at the last offset, short UDP length discarded
+   * - ``frame_limits``
+     - frames back to back at the limits of parsing: IHL 5 to 15 with and without a tag, 40 option
+       bytes of ones whose word sum folds twice, sums one off, IHL 0 to 4 with a correct sum, frames
+       cut at every length through the headers and the first message, a UDP length past the IPv4
+       payload with the padding completing the datagram, a UDP length short of it, payloads of 0 and
+       16 bytes, UDP length 65,535 cut short and whole, frames ending at every byte of a beat on the
+       trigger, eight messages ending on or one byte past a beat boundary with and without a ninth,
+       length fields with the adjust at +8 past 16 bits, at -32,768 and at +200 on one byte, and
+       filter entries 0 and 15 with ports 0 and 65,535 and groups 0.0.0.0 and 255.255.255.255
+     - discard at every header length, payload from the UDP length, filter table limits
    * - ``latency_sweep``
      - back-to-back 16-byte messages at all 16 start alignments with type byte offsets 0 and 2
      - latency per alignment, zero spread
@@ -303,6 +313,13 @@ Tests
    * - ``retract``
      - FCS errors on frames whose early records left, with drops among them
      - retract at E + 4, span, ``DROP_FCS``, updates kept
+   * - ``fcs_back_to_back``
+     - errored frames with no idle beat around them: the last record that leaves by E + 3 swept
+       over all eight messages with drops among them, short errored frames and runts right after a
+       frame whose records are still due, two retracts as close as they can be, a train of frames
+       of 4 to 14 beats and runts errored at random, Ethernet padding after the payload so that
+       decisions and flagged passes leave before the errored last beat, and truncated errored frames
+     - suppression only of the errored frame's own outcomes, retract span at the E + 4 boundary
    * - ``accept_boundary``
      - a flip calibrated with one-beat messages, then a message whose first bytes arrive one beat
        before the flip and whose 16th byte arrives at it

@@ -966,6 +966,342 @@ def gen_registers(rng):
     return feed, stim
 
 
+# Header limits and errored frames back to back
+LIMIT_ACCEPT = [(65535, 0x0A000001), (1234, 0xFFFFFFFF), (0, 0x00000000), (65535, 0xFFFFFFFF)]
+LIMIT_REJECT = [(65534, 0x0A000001), (0, 0x00000001), (1, 0x00000000), (ACCEPT_PORT, 0xFFFFFFFE)]
+
+
+def limit_filters():
+    """Filter entries at the ends of the table and of the port and group ranges."""
+    filters = [(0, 0, 0, 0, 0)] * 16
+    filters[0] = (1, 1, 0, 65535, 0)
+    filters[1] = (0, 1, 0, 65534, 0)
+    filters[8] = (1, 1, 1, 0, 0x00000000)
+    filters[14] = (0, 0, 1, 0, 0xFFFFFFFE)
+    filters[15] = (1, 0, 1, 0, 0xFFFFFFFF)
+    return filters
+
+
+def ip_start(data):
+    return 18 if data[12:14] == b"\x81\x00" else 14
+
+
+def reseal_ip(data, ihl, adjust=0):
+    """Give the IPv4 header length ihl and make its word sum 0xFFFF plus adjust by rewriting one word."""
+    h = ip_start(data)
+    data[h] = 0x40 | ihl
+    # Balance the sum with the identification word, or the total length when the header is shorter
+    balance = 2 if ihl >= 2 else 1
+    total = 0
+    for i in range(2 * ihl):
+        if i != balance:
+            total += (data[h + 2 * i] << 8) | data[h + 2 * i + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    word = ((~total) + adjust) & 0xFFFF
+    data[h + 2 * balance] = word >> 8
+    data[h + 2 * balance + 1] = word & 255
+    return data
+
+
+def set_length_field(msg, framing, field):
+    if framing.len_wide:
+        raw = field.to_bytes(2, "big" if framing.len_be else "little")
+        msg[framing.len_offset] = raw[0]
+        msg[framing.len_offset + 1] = raw[1]
+    else:
+        msg[framing.len_offset] = field
+    return msg
+
+
+def limit_frame(prof, payload, accept=True, trailer=b"", **kw):
+    """Send one frame to an accepted or rejected destination, with bytes after the datagram."""
+    dport, dst = prof.rng.choice(LIMIT_ACCEPT if accept else LIMIT_REJECT)
+    data = build_frame(prof.rng, payload, dport=dport, dst=dst, **kw)
+    data += bytes(trailer)
+    prof.stim.frame(data)
+    return data
+
+
+def gen_frame_limits(rng):
+    framing = Framing(hdr_len=rng.randrange(0, 12), len_offset=0, len_wide=1, len_be=1, type_offset=2)
+    feed = base_feed(rng, n_types=4, framing=framing)
+    feed.filters = limit_filters()
+    feed.options["idle_max"] = 0
+    feed.options["spread_pool"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    short_type = min(feed.types, key=lambda t: feed.types[t].trigger_end)
+    long_type = max(feed.types, key=lambda t: feed.types[t].trigger_end)
+
+    # Add types whose descriptors all end at or after byte 15, so that the type byte can move there:
+    # one in the last table entry with code 0xFF, one whose key, trigger and type byte share byte 15,
+    # and above it a decoy with the same code that must never match
+    if 15 in feed.types:
+        free = [t for t in range(TYPES) if t not in feed.types]
+        feed.types[free[-1]] = feed.types.pop(15)
+        long_type = free[-1] if long_type == 15 else long_type
+        short_type = free[-1] if short_type == 15 else short_type
+    free = [t for t in range(TYPES) if t not in feed.types and t != 15]
+    last_byte_type, decoy_type, top_type = free[0], free[-1], 15
+    feed.types[last_byte_type] = Layout(0xA5, 0, 1, {0: Desc(14, 2, 1, 0), 1: Desc(15, 1), 2: Desc(11, 5, 0, 1),
+                                                     3: Desc(16, 2), 4: Desc(18, 8, 1, 1)})
+    feed.types[decoy_type] = Layout(0xA5, 2, 3, {2: Desc(16, 4), 3: Desc(20, 2), 4: Desc(15, 3)})
+    feed.types[top_type] = Layout(0xFF, 5, 9, {5: Desc(16, 8), 9: Desc(26, 2, 1, 1), 1: Desc(15, 1),
+                                               7: Desc(20, 6, 0, 1), 12: Desc(28, 4)})
+    last_byte_keys = [(rng.randrange(256) << 8) | 0xA5 for _ in range(3)]
+    for key in last_byte_keys:
+        feed.insts[rng.choice([i for i in range(256) if i not in feed.insts])] = key
+    plain_types = sorted(t for t in feed.types if t != decoy_type)
+
+    def some_messages(low=1, high=8):
+        return [prof.message(rng.choice(plain_types)) for _ in range(rng.randrange(low, high + 1))]
+
+    # Sweep IHL 5 to 15 with and without a tag, to every filter destination
+    for options in range(11):
+        for vlan in (None, rng.randrange(4096)):
+            limit_frame(prof, prof.datagram(some_messages()), vlan=vlan, options=options)
+            limit_frame(prof, prof.datagram(some_messages(1, 2)), accept=False, vlan=vlan, options=options)
+
+    # Fill 40 option bytes with ones, whose header sum carries when folded, and make every third sum one off
+    for n in range(24):
+        vlan = rng.choice([None, rng.randrange(4096)])
+        data = build_frame(rng, prof.datagram(some_messages(1, 3)), dport=65535, dst=0x0A000001, vlan=vlan,
+                           options=10)
+        h = ip_start(data)
+        for i in range(h + 20, h + 60):
+            data[i] = 0xFF
+        reseal_ip(data, 15, adjust=0 if n % 3 else rng.choice([1, -1]))
+        stim.frame(data)
+
+    # Give IHL 0 to 4 a header sum that checks
+    for ihl in range(5):
+        for vlan in (None, 9):
+            data = build_frame(rng, prof.datagram(some_messages(1, 2)), dport=65535, dst=0xFFFFFFFF, vlan=vlan)
+            stim.frame(reseal_ip(data, ihl))
+
+    # Cut frames at every length up to the first message, through Ethernet, tag, IPv4 and UDP headers
+    for vlan, options in ((None, 0), (5, 0), (5, 10), (None, 10)):
+        start = payload_offset(vlan, options) + prof.framing.hdr_len
+        msgs = [prof.message(short_type), prof.message(long_type)]
+        body = prof.datagram(msgs)
+        full = build_frame(rng, body, dport=0, dst=0, vlan=vlan, options=options)
+        for cut in range(1, start + len(msgs[0]) + 24):
+            stim.frame(full[:cut])
+
+    # Extend the UDP length past the IP payload, with the Ethernet padding completing the datagram
+    for _ in range(8):
+        msgs = some_messages(1, 4)
+        tail = prof.message(rng.choice(plain_types))
+        body = prof.datagram(msgs)
+        limit_frame(prof, body, udp_len=8 + len(body) + len(tail), trailer=tail + bytes(rng.randrange(3)),
+                    vlan=rng.choice([None, 3]), options=rng.choice([0, 10]))
+
+    # End the UDP length short of the IP payload, before a whole message or inside the last message
+    for _ in range(6):
+        msgs = some_messages(1, 4)
+        body = prof.datagram(msgs)
+        limit_frame(prof, body + prof.message(rng.choice(plain_types)), udp_len=8 + len(body),
+                    options=rng.choice([0, 10]))
+    lay = feed.types[long_type]
+    for keep in sorted({1, 15, 16, lay.key_end, lay.key_end + 1, lay.trigger_end, lay.trigger_end + 1}):
+        head = prof.datagram(some_messages(1, 3))
+        last = prof.message(long_type, length=lay.trigger_end + 1 + rng.randrange(8))
+        limit_frame(prof, head + last, udp_len=8 + len(head) + keep)
+
+    # Send payloads of 0 bytes, of the datagram header only, and with a 15 and a 16-byte remnant
+    for extra in (-prof.framing.hdr_len, 0, 15, 16):
+        body = prof.datagram(some_messages(1, 2))
+        limit_frame(prof, body, udp_len=8 + prof.framing.hdr_len + extra)
+
+    # Cut the largest UDP length short, with the payload end past frame byte 65,535
+    for vlan, options in ((None, 0), (5, 10), (5, 10)):
+        body = prof.datagram(some_messages(2, 8))
+        limit_frame(prof, body, udp_len=65535, vlan=vlan, options=options)
+
+    # Send a whole 65,527-byte payload, whose eighth message ends on its last byte. The IPv4 total length
+    # cannot hold it and is written as 65,535, which the parser does not check.
+    msgs = [prof.message(short_type, length=16) for _ in range(7)]
+    used = prof.framing.hdr_len + sum(len(m) for m in msgs)
+    msgs.append(prof.message(long_type, length=65527 - used))
+    body = prof.datagram(msgs)
+    data = build_frame(rng, body[:16], dport=65535, dst=0xFFFFFFFF, vlan=5, options=10, udp_len=65535)
+    h = ip_start(data)
+    data[h + 2] = data[h + 3] = 0xFF
+    reseal_ip(data, 15)
+    stim.frame(data[:payload_offset(5, 10)] + body)
+
+    # End frames at every byte of a beat, on the trigger's last byte or one byte short of it
+    lay = feed.types[long_type]
+    for lead in range(16, 32):
+        first = prof.message(short_type, length=lead)
+        last = prof.message(long_type, length=lay.trigger_end + 1)
+        limit_frame(prof, prof.datagram([first, last]))
+        limit_frame(prof, prof.datagram([first, last]), truncate=payload_offset() + prof.framing.hdr_len + lead +
+                    lay.trigger_end)
+
+    # End eight messages on a beat boundary or one byte past it, with and without a ninth
+    for past in (0, 1, 0, 1):
+        start = payload_offset() + prof.framing.hdr_len
+        msgs = [prof.message(short_type, length=16) for _ in range(7)]
+        end = start + 16 * 7 + feed.types[short_type].trigger_end + 1
+        fill = (-end) % BEAT + past
+        msgs.append(prof.message(short_type, length=feed.types[short_type].trigger_end + 1 + fill))
+        limit_frame(prof, prof.datagram(msgs + [prof.message(short_type)]))
+        limit_frame(prof, prof.datagram(msgs))
+
+    # Push the message length past 16 bits with a positive adjust, and use the most negative adjust
+    for adjust, fields in ((8, (0xFFF8, 0xFFFF)), (-32768, (0x0000, 0x7FFF, 0x800F, 0x8010, 0xFFFF))):
+        fr = Framing(hdr_len=prof.framing.hdr_len, len_offset=0, len_wide=1, len_be=rng.randrange(2),
+                     len_adjust=adjust, type_offset=2)
+        stim.framing(fr)
+        prof.framing = fr
+        for field in fields:
+            for _ in range(2):
+                msgs = some_messages(1, 3)
+                odd = set_length_field(prof.message(long_type, length=64), fr, field)
+                limit_frame(prof, prof.datagram(msgs + [odd] + some_messages(1, 2)))
+        for _ in range(6):
+            limit_frame(prof, prof.datagram(some_messages()))
+
+    # Move the type byte to offset 15 and sweep the 16 start alignments with messages back to back
+    last_byte = feed.types[last_byte_type]
+    for align in range(BEAT):
+        fr = Framing(hdr_len=(align - 42) % BEAT, len_offset=0, len_wide=1, len_be=1, type_offset=15)
+        stim.framing(fr)
+        prof.framing = fr
+        for _ in range(3):
+            msgs = []
+            for _ in range(MAX_MSGS):
+                if rng.randrange(2):
+                    key = rng.choice(last_byte_keys) if rng.randrange(6) else (rng.randrange(256) << 8) | 0xA5
+                    msgs.append(build_message(rng, feed, fr, last_byte, rng.choice([16, 16, 17, 31]), key))
+                    stim.messages += 1
+                else:
+                    msgs.append(prof.message(top_type, length=rng.choice([28, 29, 40])))
+            limit_frame(prof, prof.datagram(msgs))
+
+    # Skip the longest datagram header, with payloads shorter and longer than it
+    fr = Framing(hdr_len=255, len_offset=0, len_wide=1, len_be=1, type_offset=2)
+    stim.framing(fr)
+    prof.framing = fr
+    for extra in (-1, 0, 15, 16):
+        body = prof.datagram(some_messages(1, 2))
+        limit_frame(prof, body, udp_len=8 + 255 + extra)
+    for _ in range(6):
+        limit_frame(prof, prof.datagram(some_messages()), vlan=rng.choice([None, 4095]), options=rng.choice([0, 10]))
+
+    # Add a large adjust to a one-byte length field
+    fr = Framing(hdr_len=framing.hdr_len, len_offset=0, len_wide=0, len_be=0, len_adjust=200, type_offset=2)
+    stim.framing(fr)
+    prof.framing = fr
+    for field in (0, 255, 255):
+        odd = set_length_field(prof.message(long_type, length=64), fr, field)
+        limit_frame(prof, prof.datagram([odd]))
+    return feed, stim
+
+
+def gen_fcs_back_to_back(rng):
+    # Start the datagram header at byte 42, so that 16-byte messages fill beats 3 onwards
+    framing = Framing(hdr_len=(0 - 42) % BEAT, len_offset=0, len_wide=1, len_be=1, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    feed.types[0] = random_layout(rng, 0x2C, framing, trigger_end=15, extra=3, max_offset=15)
+    feed.types[5] = random_layout(rng, 0x3D, framing, trigger_end=24, extra=4, max_offset=30)
+    for i in rng.sample(range(256), 12):
+        feed.insts[i] = rng.randrange(1 << 16)
+    feed.options["idle_max"] = 0
+    feed.options["spread_pool"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+
+    def beat_messages(count):
+        return [prof.message(0, length=16) for _ in range(count)]
+
+    def drop_message():
+        return prof.message(0, kind=rng.choice(["miss", "unknown"]), length=16)
+
+    def send(msgs, fcs=0, **kw):
+        return prof.frame(prof.datagram(msgs), gap=0, fcs=fcs, **kw)
+
+    def short_errored_frame():
+        pick = rng.randrange(6)
+        if pick == 0:
+            stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(1, 17))), fcs=1)
+        elif pick == 1:
+            stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(17, 33))), fcs=1)
+        elif pick == 2:
+            send([prof.message(0, length=16)], fcs=1)
+        elif pick == 3:
+            dport, dst = rejected_destination(rng)
+            send(beat_messages(2), fcs=1, dport=dport, dst=dst)
+        elif pick == 4:
+            send(beat_messages(1), fcs=1, bad_checksum=True)
+        else:
+            send([prof.message(5, kind="flagged")], fcs=1)
+
+    # Sweep the last record that leaves by E + 3 over every message of an errored frame, with drops
+    # among them, and follow it at once with a short errored frame or another frame
+    for k in range(10):
+        for variant in range(3):
+            msgs = beat_messages(7) + [prof.message(0, length=16 + 16 * k)]
+            if variant == 1:
+                for n in rng.sample(range(8), 3):
+                    msgs[n] = drop_message()
+            elif variant == 2:
+                msgs = [drop_message() for _ in range(7)] + [msgs[7]]
+            send(msgs, fcs=1)
+            if variant == 0:
+                short_errored_frame()
+            send(beat_messages(rng.randrange(1, 9)), fcs=rng.randrange(2))
+
+    # Follow a frame whose records are still due by short errored frames and runts
+    for _ in range(30):
+        send(beat_messages(8))
+        for _ in range(rng.choice([1, 1, 2, 3])):
+            short_errored_frame()
+        send(beat_messages(rng.randrange(1, 9)))
+
+    # Place two retracts as close as they can be
+    for _ in range(8):
+        send(beat_messages(7) + [prof.message(0, length=16 + 16 * rng.randrange(8))], fcs=1)
+        send(beat_messages(8), fcs=1)
+        send(beat_messages(rng.randrange(1, 9)))
+
+    # Send a train of frames of 4 to 14 beats with runts between them, each errored or not
+    for _ in range(100):
+        if rng.randrange(5) == 0:
+            stim.frame(bytes(rng.randrange(256) for _ in range(rng.randrange(1, 17))), fcs=rng.randrange(2))
+        lead = rng.choice([[], [], beat_messages(1), [prof.message(5, kind="flagged")]])
+        send(lead + [prof.message(0, length=16 + 16 * rng.randrange(11 - len(lead)))], fcs=rng.randrange(2))
+
+    # Pad the frames, so that decisions and flagged passes leave before the errored last beat
+    for pad_beats in range(11):
+        for kind in ("decision", "flagged", "cut"):
+            msgs = beat_messages(rng.randrange(1, 5))
+            if kind == "flagged":
+                msgs.append(prof.message(5, kind="flagged"))
+            body = prof.datagram(msgs)
+            udp_len = None
+            if kind == "cut":
+                # End the UDP payload inside the last message, past its 16th byte but before its trigger
+                lay = feed.types[5]
+                present = rng.randrange(max(MIN_MSG, lay.key_end + 1), lay.trigger_end + 1)
+                udp_len = 8 + len(body) + present
+                body += prof.message(5, length=lay.trigger_end + 1 + rng.randrange(8))
+            prof.frame(body, gap=0, fcs=1, pad=16 * pad_beats + rng.randrange(16), udp_len=udp_len)
+            send(beat_messages(rng.randrange(1, 9)))
+
+    # Truncate errored frames inside their last message
+    for _ in range(12):
+        msgs = beat_messages(rng.randrange(0, 4)) + [prof.message(5, length=40)]
+        body = prof.datagram(msgs)
+        prof.frame(body, gap=0, fcs=1, truncate=payload_offset() + len(body) - rng.randrange(1, 40 - 16))
+        send(beat_messages(rng.randrange(1, 9)))
+    return feed, stim
+
+
 TESTS = {
     "smoke": gen_smoke,
     # The model self-check reads no stimulus, but the runner always generates one
@@ -1008,6 +1344,8 @@ TESTS = {
     "rate": gen_rate,
     "latency_soak": gen_soak,
     "swap_under_load": gen_swap_under_load,
+    "frame_limits": gen_frame_limits,
+    "fcs_back_to_back": gen_fcs_back_to_back,
 }
 
 

@@ -8,7 +8,9 @@ export DESIGN_NICKNAME = $(KW_UNIT)
 export VERILOG_FILES = $(KW_SOURCES)
 export VERILOG_INCLUDE_DIRS = $(KW_ROOT)/rtl
 export VERILOG_DEFINES = -D KW_RAM_MACRO -D KW_BUILD=$(KW_BUILD)
-export SDC_FILE = $(KW_ROOT)/syn/kw.sdc
+# ORFS passes SDC_FILE to synthesis only, so the scripts of later stages read KW_SDC_FILE.
+export KW_SDC_FILE = $(KW_ROOT)/syn/kw.sdc
+export SDC_FILE = $(KW_SDC_FILE)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

@@ -34,7 +34,7 @@ puts [format "post_grt: worst hold slack %.1f ps, worst setup slack %.1f ps" \
 # once more, so that the stages after it keep the repository's constraints.
 set port_margin $::env(KW_PORT_HOLD_MARGIN)
 if {$port_margin > 0} {
-  read_sdc $::env(SDC_FILE)
+  read_sdc $::env(KW_SDC_FILE)
   set_propagated_clock [all_clocks]
   set_output_delay -clock clk {*}$::reference -min [expr {$::output_min - $port_margin}] $::outputs
   estimate_parasitics -global_routing
@@ -46,10 +46,10 @@ if {$port_margin > 0} {
   detailed_placement
   global_route -end_incremental \
     -congestion_report_file $::env(REPORTS_DIR)/congestion_post_port_hold_repair.rpt
-  read_sdc $::env(SDC_FILE)
+  read_sdc $::env(KW_SDC_FILE)
   set_propagated_clock [all_clocks]
   estimate_parasitics -global_routing
   puts [format "post_grt: constraints of %s read again, worst hold slack %.1f ps, worst setup slack %.1f ps" \
-    [file tail $::env(SDC_FILE)] [expr {[sta::worst_slack_cmd min] * 1e12}] \
+    [file tail $::env(KW_SDC_FILE)] [expr {[sta::worst_slack_cmd min] * 1e12}] \
     [expr {[sta::worst_slack_cmd max] * 1e12}]]
 }

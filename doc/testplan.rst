@@ -27,11 +27,16 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
      - one feature: enable, descriptor among those a type enables, state word, shift, offset, and
        its run in the pool (length, unused stretch before it, sorted thresholds), placed in a
        shuffled feature order. With the feed option ``spread_pool`` it leaves one comparator for
-       each feature placed after it
+       each feature placed after it, and with ``pool_pairs_only`` only the features of
+       ``feat_pairs`` get runs, with one comparator left for each of them placed after it
    * - ``kw_tree_draw``
-     - the 63 nodes and 64 leaves of one tree
+     - the 63 nodes and 64 leaves of one tree. The feed option ``node_features`` limits the
+       features that nodes test, and ``presence_nodes`` gives that percentage of the nodes rank 31
+       and a right default direction, so that such a node goes left exactly when its feature is
+       present
    * - ``kw_type_rules``
-     - the eight update rules of one type
+     - the eight update rules of one type, drawn from the ops and descriptors of the feed options
+       ``update_ops`` and ``update_descs`` where the feed names them
    * - ``kw_score_ladder``
      - a model for ``score_limits`` whose score follows the bin of one feature: thresholds 1 to 31
        on the descriptor that the feed option ``ladder_desc`` names, trees whose walk ends at the
@@ -106,7 +111,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 48 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 50 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -279,6 +284,14 @@ Tests
        the last three fields holds nine features, one more than its lanes, so the highest of them
        is missing and counted in ``FEATURE_OVERFLOW`` at both alignments
      - feature lanes per beat
+   * - ``lane_pressure``
+     - messages of 30 to 47 bytes with two groups of three two-byte fields, ending at 9 to 13 and
+       at 25 to 29 (trigger), each field feeding three features, so that a group holds nine
+       features, one more than the lanes of a beat. Random lengths walk the start alignments, so
+       that a group falls in the deferred half of a slot, in its current half, or both groups share
+       one slot. Every node tests one of these features, and 40% of the nodes go right exactly when
+       their feature is missing
+     - ninth feature of a beat missing in either half of a slot
    * - ``cam_miss``, ``unknown_type``
      - a third of the messages miss the CAM or carry an unknown type code
      - drop counters
@@ -287,6 +300,13 @@ Tests
        another ``INST_CAM`` entry, with a random key, valid bit and ``CLEAR_STATE``, while its
        messages are in flight, which must neither discard nor clear their updates
      - state forwarding at every spacing
+   * - ``state_forwarding``
+     - three instruments with messages back to back, three of four of them 16 bytes long, in
+       datagrams whose first message starts at alignment 0, 7 or 13. Every state word is loaded
+       from a field, and every feature and node uses a field minus a state word, so each score
+       depends on the update of the message before it. Every second datagram commits another ``INST_CAM`` entry, with a key that no message
+       carries, while a message ends in nearly every beat, which must not discard those updates
+     - updates kept under commits of other entries
    * - ``saturation``
      - offsets, shifts and thresholds that saturate features at both ends, bias near the score
        limits. Seed 5 makes eight swaps with a fresh model every second swap, so that it draws
@@ -1050,7 +1070,7 @@ only adds rows. Rows 1 to 30 were drawn with seed 1 and rows 31 to 33 with seed 
 and 29 were moved to ``registers`` and ``lane_alignment`` before the commit.
 
 Rows 13, 19 and 31 survived their first tests. Each of those tests was then strengthened to reach
-its row's fault, and each row names its first test again.
+its row's fault. Row 19 still names its first test, and rows 13 and 31 name the new tests below.
 
 * Row 13 (a ninth feature granted a lane in ``kw_feature.sv``) survived ``lane_alignment`` when
   the test had at most six features in a beat. The test now puts nine features in one beat, and
@@ -1063,10 +1083,21 @@ its row's fault, and each row names its first test again.
   test made no ``INST_CAM`` commit during traffic. The test now commits other entries while its
   messages are in flight, and the stale-flag assertion of ``kw_state`` stops it.
 
-Rows 13 and 31 are found by the design's assertions alone. With ``+NO_RTL_ASSERT``,
-``lane_alignment`` and ``same_instrument`` pass on these mutants, as ``saturation`` and
-``cam_rewrite`` do, so no record or counter of these tests shows either fault. ``lane_alignment``
-repeats one message, so each tree takes one path, and row 13 does not change it.
+Rows 13 and 31 were then found by the design's assertions alone. With ``+NO_RTL_ASSERT``,
+``lane_alignment`` and ``same_instrument`` passed on these mutants, so no record or counter of
+these tests showed either fault. ``lane_alignment`` repeats one message, so each tree takes one
+path, which row 13 does not change. At ``KW_CFG_SMALL`` the 64 comparators of
+``same_instrument`` go to a few features, so its 576 scored messages at seed 1 take two scores and a
+lost update almost never moves a bin. The two rows now name ``lane_pressure`` and
+``state_forwarding``, which were written for them, and both tests also kill their rows with
+``+NO_RTL_ASSERT`` through the first record that differs from the model.
+
+* Row 13 grants a lane to the ninth feature of a half, which the specification leaves missing.
+  In ``lane_pressure`` every node tests one of the grouped features, and many go by presence
+  alone, so the walk changes.
+* Row 31 marks a message stale when another entry is committed while its last slot is in
+  ``kw_state``, so its update is lost. In ``state_forwarding`` the next message of the instrument
+  then reads the words of the message before, and its features and score differ.
 
 Running
 ~~~~~~~
@@ -1227,7 +1258,18 @@ assertion of ``kw_ingress.sv`` instead of a record mismatch, row 15 by a propert
 ``kw_props.sv`` instead of an assertion of ``kw_extract.sv``, and row 7 fails on another expected
 ``SHADOW`` word. Row 2 fails on another image CRC, because ``random`` draws another model than in
 its own-copy run. 28 rows are killed, and rows 4 and 21 survive and are proved equivalent by eqy
-(see the notes in the table). No row is waived.
+(see the notes in the table). No row is waived. Rows 13 and 31 of that file now come from the
+guarded run of the two rows described below.
+
+Rows 13 and 31 then moved to ``lane_pressure`` and ``state_forwarding`` and ran on their own copies
+in ``make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`` (base build 383 s, mutant builds 280 s and
+44 s with the compiler cache, tests 12 s and 8 s, 758 s in all) and in a guarded build of the two
+rows (``scripts/mutants.py guarded --jobs 2 13 31``). Both rows were killed by design assertions.
+The same tests with ``+NO_RTL_ASSERT`` failed on the two own copies at the first record that
+differs from the model (sequence 6 for row 13 and sequence 19 for row 31) and passed on the
+unmodified copy. Seeds 2 to 4 of both tests with ``+NO_RTL_ASSERT`` in the guarded build also
+killed both rows and passed with ``+MUTANT=0``. The guarded run of every row has not been repeated
+with the two new tests.
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` with the line numbers held there, which the
 script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``kw_binner.sv:90``,
@@ -1317,7 +1359,7 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - ``kw_feature.sv:267``
      - control
      - ``lt-to-le``
-     - ``lane_alignment``
+     - ``lane_pressure``
      - killed
      - killed
    * - 14
@@ -1436,7 +1478,7 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - ``kw_state.sv:179``
      - control
      - ``eq-to-ne``
-     - ``same_instrument``
+     - ``state_forwarding``
      - killed
      - killed
    * - 32

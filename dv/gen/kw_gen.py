@@ -732,6 +732,43 @@ def gen_lane_alignment(rng):
     return feed, stim
 
 
+def gen_lane_pressure(rng):
+    framing = Framing(hdr_len=0, type_offset=2)
+    feed = Feed()
+    feed.framing = framing
+    feed.filters = default_filters()
+    # Place two groups of three fields of three features each, ending at 9 to 13 and 25 to 29, so
+    # that a group holds nine features, one more than the lanes of a beat. The start alignment
+    # puts a group in the deferred or the current half of a slot, or both groups in one slot.
+    near = [Desc(8 + 2 * n, 2, n % 2, 1) for n in range(3)]
+    far = [Desc(24 + 2 * n, 2, n % 2, 1) for n in range(3)]
+    descs = {0: Desc(4, 4, 0, 0)}
+    for d, desc in enumerate(near + far, 1):
+        descs[d] = desc
+    feed.types[0] = Layout(0x3C, 0, 6, descs)
+    for i in rng.sample(range(256), 4):
+        feed.insts[i] = rng.randrange(1 << 32)
+    feed.options["feat_pairs"] = "0x007e"
+    feed.options["feat_per_desc"] = 3
+    feed.options["pool_pairs_only"] = 1
+    # Put every node on the eighteen features, and let a share of them go by presence alone
+    feed.options["node_features"] = "0x0003ffff"
+    feed.options["presence_nodes"] = 40
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    lay = feed.types[0]
+    for _ in range(160):
+        # Vary the length from 30 to 47 bytes, which walks the start alignments through all sixteen
+        msgs = []
+        for _ in range(rng.randrange(1, MAX_MSGS + 1)):
+            values = {d: rng.randrange(-6000, 6000) & 0xFFFF for d in range(1, 7)}
+            key = rng.choice(sorted(feed.insts.values()))
+            msgs.append(build_message(rng, feed, prof.framing, lay, rng.randrange(30, 48), key, values=values))
+            stim.messages += 1
+        prof.frame(prof.datagram(msgs))
+    return feed, stim
+
+
 def gen_kind(rng, kind, count=120):
     feed = base_feed(rng, n_types=4)
     stim = Stimulus(rng, feed)
@@ -769,6 +806,53 @@ def gen_same_instrument(rng):
                 while other_key == feed.insts[index]:
                     other_key = rng.randrange(1 << 64)
                 first, last = start // BEAT + 1, (start + len(body)) // BEAT - 2
+                actions.append("cam %d %d %d 0x%016x %d %d" % (first, last, rng.choice(others), other_key,
+                                                               rng.randrange(2), rng.randrange(2)))
+            prof.frame(body, actions=actions)
+    return feed, stim
+
+
+def gen_state_forwarding(rng):
+    feed = Feed()
+    feed.filters = default_filters()
+    # Build one-beat messages of key, two fields and trigger, and load every state word from a field
+    descs = {0: Desc(4, 2, 0, 0), 1: Desc(6, 2, 0, 1), 2: Desc(10, 2, 1, 1), 3: Desc(14, 2, 0, 1)}
+    feed.types[5] = Layout(0x4D, 0, 3, descs)
+    indices = rng.sample(range(256), 3)
+    for i in indices:
+        feed.insts[i] = rng.randrange(1 << 16)
+    feed.options["feat_pairs"] = "0x000e"
+    feed.options["pool_pairs_only"] = 1
+    feed.options["state_features"] = 100
+    feed.options["node_features"] = "0x0000003f"
+    feed.options["update_ops"] = "0x02"
+    feed.options["update_descs"] = "0x000e"
+    feed.options["idle_max"] = 0
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    lay = feed.types[5]
+    others = [i for i in range(256) if i not in indices]
+    start = payload_offset()
+    for align in (0, 0, 7, 13):
+        fr = Framing(hdr_len=(align - start) % BEAT, type_offset=2)
+        stim.framing(fr)
+        prof.framing = fr
+        for count in range(40):
+            msgs = []
+            for _ in range(MAX_MSGS):
+                length = MIN_MSG if rng.randrange(4) else rng.randrange(MIN_MSG + 1, 40)
+                values = {d: rng.randrange(-4000, 4000) & 0xFFFF for d in (1, 2, 3)}
+                key = feed.insts[rng.choice(indices)]
+                msgs.append(build_message(rng, feed, fr, lay, length, key, values=values))
+                stim.messages += 1
+            body = prof.datagram(msgs, header=bytes(fr.hdr_len))
+
+            # Commit another entry while a message ends in nearly every beat. Its key is wider than
+            # the two-byte key field, so no message matches it.
+            actions = []
+            if count % 2:
+                other_key = rng.randrange(1 << 16, 1 << 64)
+                first, last = (start + fr.hdr_len) // BEAT, (start + fr.hdr_len + len(body)) // BEAT - 1
                 actions.append("cam %d %d %d 0x%016x %d %d" % (first, last, rng.choice(others), other_key,
                                                                rng.randrange(2), rng.randrange(2)))
             prof.frame(body, actions=actions)
@@ -1321,6 +1405,8 @@ TESTS = {
     "cam_miss": lambda rng: gen_kind(rng, "miss"),
     "unknown_type": lambda rng: gen_kind(rng, "unknown"),
     "same_instrument": gen_same_instrument,
+    "lane_pressure": gen_lane_pressure,
+    "state_forwarding": gen_state_forwarding,
     "header_limits": gen_header_limits,
     "saturation": gen_saturation,
     "score_limits": gen_score_limits,

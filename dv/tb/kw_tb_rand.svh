@@ -270,12 +270,23 @@
     int leaf[Leaves];
 
     function void fill(kw_rng rng, int unsigned run_len[Features], int unsigned right_pct,
-                       int unsigned in_run_pct, int leaf_low, int leaf_high);
+                       int unsigned in_run_pct, int leaf_low, int leaf_high, bit [Features-1:0] node_mask,
+                       int unsigned presence_pct);
+      int unsigned allowed[$];
+      for (int f = 0; f < Features; f++) if (node_mask[f]) allowed.push_back(f);
+      if (allowed.size() == 0) $fatal(1, "kw_tree_draw: the node feature mask is empty");
       for (int n = 0; n < TreeNodes; n++) begin
-        int unsigned f = rng.below(Features);
+        int unsigned f = allowed.size() == Features ? rng.below(Features) : allowed[rng.below(allowed.size())];
         node_feature[n] = 5'(f);
         node_rank[n] = 5'(rng.chance(in_run_pct) ? rng.below(run_len[f] + 1) : rng.below(32));
         node_right[n] = rng.chance(right_pct);
+
+        // Make a share of the nodes see presence alone: no bin is above rank 31, so such a node goes
+        // left when its feature is present and right when it is missing
+        if (presence_pct > 0 && rng.chance(presence_pct)) begin
+          node_rank[n] = 5'd31;
+          node_right[n] = 1'b1;
+        end
       end
       for (int l = 0; l < Leaves; l++) leaf[l] = rng.range(leaf_low, leaf_high);
     endfunction
@@ -399,8 +410,23 @@
         rules = new();
         rules.srandom(rng.seed());
         rand_check(rules.randomize(), "kw_type_rules");
+        restrict_rules(rules);
         for (int w = 0; w < StateWords; w++)
           img.set(ImageTypeStride * t + ImageTypeUpdateBase + w, {13'd0, rules.op[w], 12'd0, rules.desc[w]});
+      end
+    endfunction
+
+    // Redraw the update rules from the ops and descriptors that the feed allows, if it names them
+    function void restrict_rules(kw_type_rules rules);
+      bit [7:0] op_mask = 8'(feed.option("update_ops", 0));
+      bit [15:0] desc_mask = 16'(feed.option("update_descs", 0));
+      int unsigned ops[$];
+      int unsigned descs[$];
+      for (int op = 0; op < 8; op++) if (op_mask[op]) ops.push_back(op);
+      for (int d = 0; d < Descs; d++) if (desc_mask[d]) descs.push_back(d);
+      for (int w = 0; w < StateWords; w++) begin
+        if (ops.size() > 0) rules.op[w] = 3'(ops[rng.below(ops.size())]);
+        if (descs.size() > 0) rules.desc[w] = 4'(descs[rng.below(descs.size())]);
       end
     endfunction
 
@@ -411,6 +437,7 @@
       bit [15:0] pairs = 16'(feed.option("feat_pairs", 0));
       int unsigned per_desc = feed.option("feat_per_desc", 2);
       bit spread = feed.option("spread_pool", 0) != 0;
+      bit pairs_only = pairs != 0 && feed.option("pool_pairs_only", 0) != 0;
       bit [15:0] usable = 0;
       int unsigned pair_of[Features];
       bit pair_en[Features];
@@ -442,6 +469,12 @@
         // Keep one comparator for each feature placed after this one, so that every run can have one
         int unsigned later = spread ? Features - 1 - i : 0;
         kw_feature_draw fd = new();
+
+        // Leave the small pools of the reduced builds to the paired features, which alone are enabled
+        if (pairs_only) begin
+          later = 0;
+          for (int j = i + 1; j < Features; j++) later += int'(pair_en[order[j]]);
+        end
         fd.rng = rng;
         fd.usable = usable;
         fd.any_allowed = mask == 16'hFFFF;
@@ -452,6 +485,7 @@
         fd.pair_en = pair_en[f];
         fd.pair_desc = 4'(pair_of[f]);
         fd.room = Cfg.comparators - cursor > later ? Cfg.comparators - cursor - later : 0;
+        if (pairs_only && !pair_en[f]) fd.room = 0;
         fd.longest = Cfg.thresholds;
         fd.draw();
         img.set(ImageFeatureBase + 2 * f, {fd.en, fd.use_state, 3'd0, fd.word, 4'd0, fd.desc, 12'd0, fd.shift});
@@ -465,9 +499,12 @@
     endfunction
 
     function void draw_trees(kw_image img);
+      bit [Features-1:0] node_mask = Features'(feed.option("node_features", -1));
+      int unsigned presence_pct = feed.option("presence_nodes", 0);
       for (int t = 0; t < Cfg.trees; t++) begin
         kw_tree_draw tree = new();
-        tree.fill(rng, run_len, right_pct, in_run_pct, -int'(leaf_limit) - int'(saturate), int'(leaf_limit));
+        tree.fill(rng, run_len, right_pct, in_run_pct, -int'(leaf_limit) - int'(saturate), int'(leaf_limit),
+                  node_mask, presence_pct);
         for (int n = 0; n < TreeNodes; n++)
           img.set(ImageNodeBase + ImageNodeStride * t + n,
                   {15'd0, tree.node_right[n], 3'd0, tree.node_rank[n], 3'd0, tree.node_feature[n]});

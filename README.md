@@ -133,7 +133,11 @@ Notes on the figures:
   [doc/implementation.rst](doc/implementation.rst).
 - Mutants. In CI 29 rows ran in the guarded build and row 26 on its own copy. Rows 4 and 21 were
   proved equivalent with eqy on a copy of the changed expression at the widths of the unit
-  (`dv/mutants/m4.eqy`, `m21.eqy`). The test plan gives the history of the table.
+  (`dv/mutants/m4.eqy`, `m21.eqy`). The test plan gives the history of the table. CI ran rows 13
+  and 31 with `lane_alignment` and `same_instrument`, which kill them through design assertions
+  only. The rows now name `lane_pressure` and `state_forwarding`, which kill them on their own
+  copies through a record that differs from the model, also with `+NO_RTL_ASSERT`
+  (`make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`, and the tests run by hand on the copies).
 - CI time. The `.ci/run` of this RTL and testbench passed every step in 2,051 s with `NPROC=4`,
   on an 8-core machine running a 3-thread detailed route and, for part of the time, a synthesis
   beside it. Elab took 89 s, the full-size testbench build 565 s, the proofs 51 s, the coverage
@@ -181,7 +185,6 @@ and their reasons, area, run time, memory and the history of each unit are in
 |---|---|
 | `make pnr` not clean | `kw_state` and `kw_extract` have no passing layout, so `make pnr` without `UNIT=` fails. Their layouts with 20 um RAM channels (`KW_MACRO_CHANNEL`) and with the output ports repaired once more at global route with the minimum output delay lowered by 25 ps (`KW_PORT_HOLD_MARGIN`) are running (see [doc/implementation.rst](doc/implementation.rst)). |
 | Figures from earlier testbenches | The 1,000 swaps of `make targets` ran before the invariants of the proofs `link` and `messages` became testbench assertions, and the last whole-list `make coverage` before `lane_alignment`, `random` and `same_instrument` were strengthened. `make gls` ran `random` seed 1 with its earlier feed, and none of these runs has been repeated. |
-| Mutants 13 and 31 found by assertions only | With `+NO_RTL_ASSERT` the tests that kill rows 13 and 31 pass on them, so no record or counter shows either fault (see Mutants in [doc/testplan.rst](doc/testplan.rst)). |
 | Coverage in CI from a chosen list | CI runs only the 10 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
 | CI time | The 8-core and 2-core figures come from earlier commits, and the RTL and testbench of this commit were run only with `NPROC=4` beside a layout job (see the notes under Results). |
 | Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |

@@ -33,7 +33,7 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - Slots: from extraction on, each cycle serves exactly one message. A message that starts at
        byte 1 or later is handled from the next beat, with its first partial beat taken from the
        32-byte window.
-     - ``shared_beat``. No cover point shows two messages of different contexts in one beat.
+     - ``shared_beat``, ``swap_rejected`` (bin ``new_context`` of ``cg_swap_in_beat``)
    * - 3
      - A field that ends after the trigger but inside the trigger beat steers the trees at one
        alignment and not at another.
@@ -60,8 +60,8 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - ``kw_ctx`` counts the messages in flight of each context and shows ``SWAPPED`` as soon as
        the old count is zero. The token goes on an accepted message only, and a second ARM while
        pending gets SLVERR.
-     - ``swap``, ``ctx`` unit test. No test aims an ARM just before a datagram that the filter
-       rejects, and no cover point records that case.
+     - ``swap``, ``swap_rejected`` (bins ``filtered`` and ``discarded`` of
+       ``cg_swap_after_reject``), ``ctx`` unit test
    * - 7
      - CAM slot 5 is rewritten from key A to key B while a message for A is in flight. Its update
        lands in B's state and is forwarded to the next B message.

@@ -111,7 +111,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 50 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 51 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -344,6 +344,20 @@ Tests
      - a flip calibrated with one-beat messages, then a message whose first bytes arrive one beat
        before the flip and whose 16th byte arrives at it
      - ``CTX_SWAP_SEQ`` names the straddling message
+   * - ``swap_rejected``
+     - the flip calibrated as in ``accept_boundary``, then three datagrams back to back: an accepted
+       one, a rejected one and an accepted one whose first message ends in the beat where the
+       second starts. The middle datagram has a wrong port, a wrong group or a bad IPv4 header
+       checksum (a parse discard). One ARM is made per flip. With the wrong port the flip is placed
+       at every edge from two before the first beat to five after the last, and with the other two
+       on the last message before, the edge before, the first beat, the beats with the port and
+       the first message's 16th byte, the last beat, the edge after and the first two messages
+       after. The generator names these edges in the feed options ``flip_edges0`` to
+       ``flip_edges2``. ``CTX_SWAP_SEQ`` must name the first message whose 16th byte arrives at or
+       after the flip, and a flip inside the rejected datagram must land on the first message of
+       the next accepted one
+     - swap after a filtered datagram and after a discarded frame, context change inside a shared
+       beat
    * - ``log``
      - ``m_log_tready`` low during the traffic
      - ``LOG_DROPS``, ``LOG_DROP`` interrupt, log order
@@ -529,6 +543,14 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
    * - ``cg_swap_in_datagram``
      - messages of one datagram in two contexts (or without a model and then with one)
      - model, each accepted message
+   * - ``cg_swap_in_beat``
+     - a message that starts in the last beat of the message before it, in the same context or in
+       the other one
+     - model, each accepted message with a model
+   * - ``cg_swap_after_reject``
+     - the first message of a new context, by the last frame without messages since the message
+       before it: none, a filtered datagram or a discarded frame
+     - model, each first message of a context
    * - ``cg_truncated``
      - whole or cut by the end of its datagram, crossed with trigger present or not
      - model, each message of a known type
@@ -564,19 +586,24 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
 Results
 ~~~~~~~
 
-The table below comes from ``make coverage-ci`` in the CI run of this RTL and testbench, which
-passed the 10 tests of the CI list (build 225 s, tests 47 s). It excluded 62 points: 51 on
-property declarations, 4 in the constant functions of ``kw_tree``, 5 in the constant function of
-``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of ``kw_state``. Every
-point left after the exclusions was reached, and all 115 bins of the 15 covergroups were hit.
-``kw_mux`` has branch points only, because its logic is continuous assignments.
+The table below comes from ``make coverage-ci NPROC=2`` of this RTL and testbench on a shared
+machine, which passed the 11 tests of the CI list (build 271 s, tests 97 s, 369 s in all). It
+excluded 62 points: 51 on property declarations, 4 in the constant functions of ``kw_tree``, 5 in
+the constant function of ``kw_ctx_crc``, the ``case`` default of ``kw_ctx`` and one ``else`` arm of
+``kw_state``. Every point left after the exclusions was reached, and all 120 bins of the 17
+covergroups were hit. Of the CI list, only ``swap_rejected`` reaches the bin ``filtered`` of
+``cg_swap_after_reject``, and it reaches ``new_context`` of ``cg_swap_in_beat`` four times, against
+once for ``axil_handshake``. ``kw_mux`` has branch points only, because its logic is continuous
+assignments.
 
 The last ``make coverage NPROC=2`` of the whole list (46 tests, tests 542 s on a shared machine)
-passed with the same figures, and ``score_limits`` reaches no point that the other tests miss. It
-ran before ``lane_alignment``, ``random`` and ``same_instrument`` were strengthened and has not been
-repeated, so the CI list has not been checked against the current tests.
+passed with the figures of the CI run before this one (115 bins of 15 covergroups), and
+``score_limits`` reaches no point that the other tests miss. It ran before ``lane_alignment``,
+``random`` and ``same_instrument`` were strengthened and before ``swap_rejected`` and its two
+covergroups were added, and has not been repeated, so the CI list has not been checked against the
+current tests. ``swap_rejected`` was added to the CI list by hand.
 
-.. list-table:: ``make coverage-ci`` at ``KW_CFG_SMALL``, CI run of this RTL and testbench
+.. list-table:: ``make coverage-ci NPROC=2`` at ``KW_CFG_SMALL``, this RTL and testbench
    :header-rows: 1
 
    * - File
@@ -663,7 +690,7 @@ The times below were measured on 8 cores shared with other jobs. The runs with `
 load average of 20 to 50. The run with ``NPROC=8`` started at a load average of 8 from other jobs,
 which rose to 50 while its tests ran. So every figure is well above what a quiet machine needs.
 CPU time is the user and system time of the make command and all its children, z3 included. The
-two ``make coverage-ci`` runs used the same 10 tests.
+two ``make coverage-ci`` runs used the same 10 tests, the CI list before ``swap_rejected``.
 
 .. list-table:: Coverage runs at ``KW_CFG_SMALL`` on a shared 8-core machine
    :header-rows: 1
@@ -701,8 +728,8 @@ two ``make coverage-ci`` runs used the same 10 tests.
 
 At -O0 the build takes about a third of its time at -O1 and the tests about twice theirs, so the
 coverage build compiles its evaluation code at -O0 (``COV_OPT``). At -O0 the build needs about
-300 s of CPU time, most of it in C++ files compiled side by side, and the 10 tests of the CI list
-about 200 s. From these figures, ``make coverage-ci`` should take 3 to 4 minutes on 8 quiet cores
+300 s of CPU time, most of it in C++ files compiled side by side, and the 10 tests that the CI list
+then held about 200 s. From these figures, ``make coverage-ci`` should take 3 to 4 minutes on 8 quiet cores
 and about 5 minutes on 2, and ``make coverage``, whose tests need about 1,100 s of CPU time, about
 6 minutes on 8 cores and about 13 on 2. These are estimates, because no run was made on a quiet
 machine. A run whose folder holds no earlier times starts its tests in the order of the list, so

@@ -1011,6 +1011,47 @@ def gen_accept_boundary(rng):
     return feed, stim
 
 
+def gen_swap_rejected(rng):
+    # Start every datagram's first message at byte 0 of beat 3
+    framing = Framing(hdr_len=(0 - 42) % BEAT, type_offset=2)
+    feed = base_feed(rng, n_types=2, framing=framing, trigger_end=15)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    types = sorted(feed.types)
+
+    # Calibrate with one-beat messages, as accept_boundary does
+    stim.framing(framing)
+    for _ in range(24):
+        prof.frame(prof.datagram([prof.message(rng.choice(types), length=16) for _ in range(MAX_MSGS)],
+                                 header=bytes(framing.hdr_len)), gap=0)
+
+    # Write each case as three frames: accepted, rejected, accepted. The first accepted message of the
+    # last frame ends in the beat where the second starts, so a flip there changes context in that beat.
+    stim.framing(framing)
+    rejects = [(2, dict(dport=40000, dst=0x0A000002), True),
+               (3, dict(dport=GROUP_PORT, dst=0xEF010103), False),
+               (1, dict(bad_checksum=True), False)]
+    for n, (count, args, every_edge) in enumerate(rejects):
+        before = [prof.message(rng.choice(types), length=m) for m in (16, 20)]
+        prof.frame(prof.datagram(before), gap=0)
+        rejected = [prof.message(rng.choice(types), length=16) for _ in range(count)]
+        stim.messages -= count
+        data = prof.frame(prof.datagram(rejected), gap=0, **args)
+        after = [prof.message(rng.choice(types), length=m) for m in (24, 40, 16)]
+        prof.frame(prof.datagram(after), gap=0)
+
+        # Place flips on the last message before, the edge before, the first beat, the beat with the
+        # port and the header checksum, the first message's 16th byte, the last beat, the edge after,
+        # and the first two messages after. Bit k stands for edge k - 2 of the rejected datagram.
+        beats = (len(data) + BEAT - 1) // BEAT
+        if every_edge:
+            edges = range(-2, beats + 6)
+        else:
+            edges = {-2, -1, 0, 2, 3, beats - 1, beats, beats + 3, beats + 4}
+        feed.options["flip_edges%d" % n] = "0x%08x" % sum(1 << (e + 2) for e in edges)
+    return feed, stim
+
+
 def gen_log(rng):
     feed = base_feed(rng, n_types=3)
     feed.options["idle_max"] = 0
@@ -1414,6 +1455,7 @@ TESTS = {
     "truncated": gen_truncated,
     "retract": gen_retract,
     "accept_boundary": gen_accept_boundary,
+    "swap_rejected": gen_swap_rejected,
     "log": gen_log,
     "reset": gen_reset,
     "reset_idle": gen_reset,

@@ -21,6 +21,8 @@ package kw_cover_pkg;
     bit shared_beat;
     int spacing;
     bit split_datagram;
+    bit context_changed;
+    int skipped_frame;
     bit truncated;
     bit triggered;
     int feature_range;
@@ -43,6 +45,9 @@ package kw_cover_pkg;
     int last_trigger_beat;
     int context_frame;
     int context_last;
+    int beat_frame;
+    int beat_last;
+    int beat_context;
     longint update_end[int];
 
     covergroup cg_start;
@@ -80,6 +85,23 @@ package kw_cover_pkg;
 
     covergroup cg_swap_in_datagram;
       cp_split: coverpoint split_datagram {bins both_contexts = {1};}
+    endgroup
+
+    // Two messages in one beat, the second of the same or of the new context
+    covergroup cg_swap_in_beat;
+      cp_changed: coverpoint context_changed {
+        bins same_context = {0};
+        bins new_context = {1};
+      }
+    endgroup
+
+    // What came between the last message of the old context and the first of the new
+    covergroup cg_swap_after_reject;
+      cp_skipped: coverpoint skipped_frame {
+        bins nothing = {0};
+        bins filtered = {1};
+        bins discarded = {2};
+      }
     endgroup
 
     covergroup cg_truncated;
@@ -188,6 +210,8 @@ package kw_cover_pkg;
       cg_shared_beat = new();
       cg_same_instrument = new();
       cg_swap_in_datagram = new();
+      cg_swap_in_beat = new();
+      cg_swap_after_reject = new();
       cg_truncated = new();
       cg_saturation = new();
       cg_score = new();
@@ -200,6 +224,7 @@ package kw_cover_pkg;
       cg_record = new();
       last_frame = -1;
       context_frame = -1;
+      beat_frame = -1;
     endfunction
   endclass
 
@@ -234,6 +259,26 @@ package kw_cover_pkg;
     end
     c.context_frame = frame;
     c.context_last = context_id;
+  endfunction
+
+  // First and last beat of each accepted message with its context, -1 without a model
+  function automatic void cover_message_beats(int frame, int first_beat, int last_beat, int context_id);
+    kw_cover c = cov();
+    if (c.beat_frame == frame && c.beat_last == first_beat && c.beat_context >= 0 && context_id >= 0) begin
+      c.context_changed = c.beat_context != context_id;
+      c.cg_swap_in_beat.sample();
+    end
+    c.beat_frame = frame;
+    c.beat_last = last_beat;
+    c.beat_context = context_id;
+  endfunction
+
+  // First message of a new context, with the kind of frame (0 none, 1 filtered, 2 discarded) that
+  // came last since the message before it
+  function automatic void cover_swap_message(int skipped);
+    kw_cover c = cov();
+    c.skipped_frame = skipped;
+    c.cg_swap_after_reject.sample();
   endfunction
 
   // Beats are counted from the start of the frame, -1 when absent

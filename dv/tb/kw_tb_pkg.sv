@@ -558,6 +558,7 @@ package kw_tb_pkg;
     int unsigned seq;
     int unsigned write_ptr;
     int unsigned swap_ptr;
+    int unsigned skipped_frame;
 
     // Results
     kw_expect expected[$];
@@ -579,6 +580,7 @@ package kw_tb_pkg;
       seq = 0;
       write_ptr = 0;
       swap_ptr = 0;
+      skipped_frame = 0;
       writes.delete();
       swaps.delete();
       expected.delete();
@@ -736,6 +738,7 @@ package kw_tb_pkg;
       end
       if (!pass) begin
         count[CNT_RX_DISCARDED]++;
+        skipped_frame = 2;
         return;
       end
 
@@ -747,6 +750,7 @@ package kw_tb_pkg;
           pass = 1;
       if (!pass) begin
         count[CNT_RX_FILTERED]++;
+        skipped_frame = 1;
         return;
       end
       if (flen < u + udp_len) count[CNT_RX_TRUNCATED]++;
@@ -850,6 +854,9 @@ package kw_tb_pkg;
       sp = context_for(s);
       cover_start(base, fr.global_cfg.type_offset);
       cover_context(fr.number, sp == null ? -1 : int'(sp.ctx));
+      cover_message_beats(fr.number, base / BeatBytes, (base + present - 1) / BeatBytes, sp == null ? -1 : int'(sp.ctx));
+      if (sp != null && sp.seq == s) cover_swap_message(skipped_frame);
+      skipped_frame = 0;
       if (sp == null) begin
         drop(fr, CNT_DROP_NO_MODEL, end_edge, frame_records);
         return;

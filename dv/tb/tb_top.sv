@@ -903,32 +903,14 @@ module tb_top;
     check_all("swap");
   endtask
 
-  // A message that starts before the flip and is accepted after it uses the new context
-  task automatic test_accept_boundary();
-    kw_image img_a;
-    kw_image img_b;
-    kw_item calib[$];
-    kw_item straddle[$];
-    kw_global straddle_cfg;
+  // Measure the delay from the ARM write to the flip with one-beat messages. A message whose 16th
+  // byte is transferred at edge w + delta or later takes the new context, where w is the edge of the
+  // ARM write's data.
+  task automatic calibrate_flip(kw_item calib[$], output longint delta);
     kw_axil_req req;
-    bit [31:0] status;
     bit [31:0] swap_seq;
-    longint delta = -1;
-    int unsigned stage = 0;
-    setup(1, img_a);
-    img_b = new_ensemble("model_b");
-    load_shadow(img_b);
-    foreach (items[i]) begin
-      if (items[i].framing != null) stage++;
-      if (stage == 1 && items[i].frame != null) calib.push_back(items[i]);
-      if (stage == 2 && items[i].frame != null) straddle.push_back(items[i]);
-      if (stage == 1 && items[i].framing != null) program_globals(items[i].framing);
-      if (stage == 2 && items[i].framing != null) straddle_cfg = items[i].framing;
-    end
-
-    // Calibrate the ARM to flip delay with one-beat messages
+    delta = -1;
     for (int attempt = 0; attempt < 12 && delta < 0; attempt++) begin
-      int unsigned first_seq = model.seq;
       longint arm_w;
       traffic_done = 0;
       fork
@@ -962,6 +944,32 @@ module tb_top;
       $display("[tb] calibration %0d: swap at seq %0d, delay %0d", attempt, swap_seq, delta);
     end
     if (delta < 0) fail("no calibration swap landed between two adjacent beats");
+  endtask
+
+  // A message that starts before the flip and is accepted after it uses the new context
+  task automatic test_accept_boundary();
+    kw_image img_a;
+    kw_image img_b;
+    kw_item calib[$];
+    kw_item straddle[$];
+    kw_global straddle_cfg;
+    kw_axil_req req;
+    bit [31:0] status;
+    bit [31:0] swap_seq;
+    longint delta = -1;
+    int unsigned stage = 0;
+    setup(1, img_a);
+    img_b = new_ensemble("model_b");
+    load_shadow(img_b);
+    foreach (items[i]) begin
+      if (items[i].framing != null) stage++;
+      if (stage == 1 && items[i].frame != null) calib.push_back(items[i]);
+      if (stage == 2 && items[i].frame != null) straddle.push_back(items[i]);
+      if (stage == 1 && items[i].framing != null) program_globals(items[i].framing);
+      if (stage == 2 && items[i].framing != null) straddle_cfg = items[i].framing;
+    end
+
+    calibrate_flip(calib, delta);
 
     // Straddle: first bytes one beat before the flip, sixteenth byte at the flip
     while (!stream.idle()) @(posedge clk);
@@ -1010,6 +1018,124 @@ module tb_top;
     board.compare(model.expected, monitor.dec);
     if (board.errors.size() > 0) fail(board.errors[0]);
     $display("[tb] accept_boundary: %0d records checked", board.checked);
+  endtask
+
+  // Flips placed at every edge around a rejected datagram that sits between two accepted ones
+  task automatic test_swap_rejected();
+    kw_image img_a;
+    kw_image img_b;
+    kw_item calib[$];
+    kw_item cases[$];
+    kw_global case_cfg;
+    longint delta = -1;
+    int unsigned stage = 0;
+    int unsigned flips = 0;
+    setup(1, img_a);
+    img_b = new_ensemble("model_b");
+    load_shadow(img_b);
+    foreach (items[i]) begin
+      if (items[i].framing != null) stage++;
+      if (stage == 1 && items[i].frame != null) calib.push_back(items[i]);
+      if (stage == 2 && items[i].frame != null) cases.push_back(items[i]);
+      if (stage == 1 && items[i].framing != null) program_globals(items[i].framing);
+      if (stage == 2 && items[i].framing != null) case_cfg = items[i].framing;
+    end
+    if (cases.size() == 0 || cases.size() % 3 != 0) fail("swap_rejected needs frames in groups of three");
+    calibrate_flip(calib, delta);
+    while (!stream.idle()) @(posedge clk);
+    wait_cycles(20);
+    program_globals(case_cfg);
+
+    // Bit k of the feed option flip_edges<n> places a flip of case n at edge k - 2 of its rejected datagram
+    for (int g = 0; g < cases.size(); g += 3) begin
+      int unsigned rejected_beats = (cases[g+1].frame.bytes.size() + BeatBytes - 1) / BeatBytes;
+      bit [31:0] edges = 32'(feed.option($sformatf("flip_edges%0d", g / 3)));
+      if (edges == 0) fail($sformatf("stimulus: case %0d has no flip edges", g / 3));
+      for (int offset = -2; offset < 30; offset++) begin
+        kw_frame leading = new(cases[g].frame);
+        kw_frame rejected = new(cases[g+1].frame);
+        kw_frame trailing = new(cases[g+2].frame);
+        kw_axil_req req;
+        bit [31:0] status;
+        bit [31:0] swap_seq;
+        longint flip;
+        longint unsigned filtered = model.count[CNT_RX_FILTERED];
+        longint unsigned discarded = model.count[CNT_RX_DISCARDED];
+        int unsigned before_messages = 0;
+        int expected = -1;
+        int landed = -1;
+        string reason;
+        string side;
+        if (!edges[offset+2]) continue;
+
+        // Arm the other copy, then start the rejected datagram offset edges before the flip
+        reg_write(REG_CTX_CRC_EXPECT, 0, copy_img[1-active_copy].crc());
+        axil_write(reg_addr(REG_CTX_ARM), 32'h1, req);
+        if (req.resp != 2'b00) fail("CTX_ARM refused in state IDLE");
+        flip = req.w_edge + delta;
+        leading.earliest = flip - longint'(offset) - longint'(leading.beats());
+        leading.data.gap = 0;
+        rejected.data.gap = 0;
+        trailing.data.gap = 0;
+        stream.queue.push_back(leading);
+        stream.queue.push_back(rejected);
+        stream.queue.push_back(trailing);
+
+        // Read the flip and the swap as arm() does
+        wait_state_not(CTX_SCANNING, status);
+        cover_arm(status[5] ? int'(status[11:8]) : 0);
+        if (status[5]) fail($sformatf("ARM failed with code %0d", status[11:8]));
+        reg_read(REG_CTX_SWAP_SEQ, 0, swap_seq);
+        begin
+          kw_swap_point sp = new();
+          sp.seq = swap_seq[28:0];
+          sp.ctx = 1 - active_copy;
+          sp.image = copy_img[1-active_copy];
+          model.swaps.push_back(sp);
+        end
+        active_copy = 1 - active_copy;
+        swap_count++;
+        if (status[2] != active_copy[0] || !status[3]) fail($sformatf("after the flip CTX_STATUS is 0x%08h", status));
+        while (status[1:0] != CTX_IDLE) wait_state_not(CTX_DRAINING, status);
+        if (!status[4] || status[5] || status[2] != active_copy[0] || !status[3])
+          fail($sformatf("after the swap CTX_STATUS is 0x%08h", status));
+        while (!stream.idle()) @(posedge clk);
+        wait_cycles(40);
+        if (rejected.beat_edge[0] != flip - longint'(offset))
+          fail($sformatf("stimulus: rejected datagram started at edge %0d, %0d wanted", rejected.beat_edge[0],
+                         flip - longint'(offset)));
+
+        // The swap belongs to the first message accepted at or after the flip
+        model.run(stream.sent);
+        stream.sent.delete();
+        foreach (model.accepted[i]) begin
+          if (model.accepted[i].first_edge < rejected.beat_edge[0]) before_messages++;
+          if (expected < 0 && model.accepted[i].accept_edge >= flip) begin
+            expected = int'(model.accepted[i].rec[63:35]);
+            landed = i;
+          end
+        end
+        if (model.count[CNT_RX_FILTERED] > filtered) reason = "filtered";
+        else if (model.count[CNT_RX_DISCARDED] > discarded) reason = "discarded";
+        else fail("stimulus: the middle datagram of a case was accepted");
+        if (landed < 0) fail($sformatf("stimulus: no message accepted after the flip at edge %0d", flip));
+        if (offset >= 0 && offset < int'(rejected_beats) && landed != int'(before_messages))
+          fail($sformatf("stimulus: flip inside the %s datagram lands on message %0d of the case", reason, landed));
+        side = landed < int'(before_messages) ? "before" : "after";
+        $display("[tb] %s datagram, flip at edge %0d of its %0d beats: CTX_SWAP_SEQ %0d, expected %0d (message %0d %s it)",
+                 reason, offset, rejected_beats, swap_seq, expected,
+                 landed < int'(before_messages) ? landed : landed - int'(before_messages), side);
+        model.accepted.delete();
+        if (swap_seq != 32'(expected))
+          fail($sformatf("CTX_SWAP_SEQ %0d, expected %0d for a flip at edge %0d of a %s datagram", swap_seq,
+                         expected, offset, reason));
+        flips++;
+      end
+    end
+    $display("[tb] swap_rejected: %0d flips around rejected datagrams", flips);
+    traffic_done = 1;
+    drain();
+    check_all("swap_rejected");
   endtask
 
   // Reset in mid-traffic, then a frame and an access in the first cycle after it
@@ -1307,6 +1433,7 @@ module tb_top;
       "registers",
       "swap",
       "accept_boundary",
+      "swap_rejected",
       "reset",
       "reset_idle",
       "reset_frame",
@@ -1357,6 +1484,14 @@ module tb_top;
     wait (dispatch);
     if (test_name == "accept_boundary") begin
       test_accept_boundary();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "swap_rejected") begin
+      test_swap_rejected();
       finish_test();
     end
   end

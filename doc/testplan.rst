@@ -111,7 +111,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 51 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 53 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -423,6 +423,30 @@ Tests
    * - ``swap_under_load``
      - swaps under full load, alternating two models by rollback, a fresh model every fiftieth swap
      - swap target, no message mixes contexts
+   * - ``swap_drain``
+     - 16 swaps under full load with datagrams of up to 8 messages, twice the usual share of CAM
+       misses, unknown types, flagged passes and messages without key, long messages, truncated
+       and errored frames. Before every fourth swap one word of the shadow is written wrong, which
+       the CRC refuses, and then written again and armed, and every fourth rollback is first
+       armed with a wrong CRC. ``bready`` and ``rready`` go low at random for up to 24 cycles.
+       ``SWAPPED`` is timed by ``irq``, and the moment it rises the bias of the new shadow is
+       rewritten. The test fails unless ``irq`` rises after the last beat of the old context's
+       last message and at most 18 edges after it or after the flip (16 cycles, one edge for
+       sampling ``irq`` and one for a registered ``irq``), unless a flip meets 8 old messages in
+       flight, and unless each of decision, flagged pass, no key, CAM miss and unknown type is the
+       old context's last message, ending after the scan was last seen running, at some flip
+     - drain of every outcome kind, ``SWAPPED`` bound, rollback and reload after a failed ARM
+   * - ``live_edges``
+     - ``INST_ACT`` writes and ``INST_CAM`` commits (same key, new key, invalidating, with and
+       without ``CLEAR_STATE``) to the instrument of a long message, landing exactly on
+       b = k - 8, w = k + 8, b = e - 8 and w = e + 8, with the address and data together, the
+       address or the data 24 cycles ahead, or ``bready`` held. Every third datagram has a short
+       message of the same instrument after the long one, which must see a write that discards
+       the long one's update. Short messages of the instrument follow and read its state. The
+       ``cam`` and ``act`` lines give the write, and the testbench, not the beat window, places it.
+       The test fails unless every edge and shape is hit exactly and some discarded update would
+       have changed the state
+     - edges of the live write windows, skewed and held AXI4-Lite channels
 
 Targets
 -------

@@ -1082,6 +1082,112 @@ def gen_long_messages(rng):
     return feed, stim
 
 
+def drain_message(prof, kind=None):
+    """A message whose outcome is a drop or a flagged pass twice as often as in mixed_message."""
+    if kind is None:
+        kind = prof.rng.choice(["decision", "decision", "miss", "unknown", "flagged", "nokey"])
+    # Only a type whose trigger or key ends past byte 15 can lack it in a message of 16 bytes or more
+    if kind == "flagged":
+        t = prof.rng.choice([t for t, lay in sorted(prof.feed.types.items()) if lay.trigger_end >= MIN_MSG])
+    elif kind == "nokey":
+        t = prof.rng.choice([t for t, lay in sorted(prof.feed.types.items()) if lay.key_end >= MIN_MSG])
+    else:
+        t = None
+    return prof.message(t, kind=kind)
+
+
+def gen_swap_drain(rng):
+    feed = base_feed(rng, n_types=4)
+    feed.options["idle_max"] = 0
+    # Two types with their key and trigger past byte 15, for flagged passes and messages without key
+    for t in sorted(feed.types)[:2]:
+        lay = feed.types[t]
+        while lay.key_end < MIN_MSG:
+            lay = random_layout(rng, lay.code, feed.framing, trigger_end=rng.randrange(24, 40))
+        feed.types[t] = lay
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    for _ in range(260):
+        pick = rng.randrange(100)
+        n_msgs = rng.choice([8, 8, rng.randrange(1, 9)])
+        if pick < 40:
+            # Eight messages of one outcome kind, so that short kinds also meet a flip
+            kind = rng.choice(["decision", "miss", "unknown", "flagged", "nokey"])
+            prof.frame(prof.datagram([drain_message(prof, kind) for _ in range(MAX_MSGS)]))
+        elif pick < 55:
+            # Long messages of every kind that can be long, so that a flip meets them in flight
+            msgs = [prof.message(kind=rng.choice(["decision", "miss", "unknown"]), length=rng.randrange(120, 700))
+                    for _ in range(rng.randrange(1, 3))]
+            prof.frame(prof.datagram(msgs + [drain_message(prof) for _ in range(rng.randrange(0, 4))]),
+                       fcs=1 if rng.randrange(10) == 0 else 0)
+        elif pick < 65:
+            # Datagram cut inside its last message
+            body = prof.datagram([drain_message(prof) for _ in range(n_msgs)])
+            end = payload_offset() + len(body)
+            prof.frame(body, truncate=end - rng.randrange(1, 16))
+        elif pick < 75:
+            # Short remnant or ninth message
+            msgs = [drain_message(prof) for _ in range(8 + rng.randrange(2))]
+            prof.frame(prof.datagram(msgs, remnant=rng.randrange(1, 16)))
+        elif pick < 80:
+            dport, dst = rejected_destination(rng)
+            prof.frame(prof.datagram([drain_message(prof) for _ in range(n_msgs)]), dport=dport, dst=dst)
+        else:
+            prof.frame(prof.datagram([drain_message(prof) for _ in range(n_msgs)]),
+                       fcs=1 if rng.randrange(20) == 0 else 0)
+    return feed, stim
+
+
+def gen_live_edges(rng):
+    feed = base_feed(rng, n_types=2, n_insts=12)
+    feed.options["state_features"] = 80
+    feed.initial_insts = dict(feed.insts)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    keys = list(feed.insts.values())
+    unique = [i for i, k in sorted(feed.insts.items()) if keys.count(k) == 1]
+    start = payload_offset() + feed.framing.hdr_len
+    side = {}
+    for n in range(60):
+        # One instrument whose key fits the type's key field
+        t = sorted(feed.types)[n % 2]
+        lay = feed.types[t]
+        bits = 8 * lay.descs[lay.key].length
+        index = rng.choice([i for i in unique if feed.insts[i] < (1 << bits)])
+        key = feed.insts[index]
+
+        # The write itself, whose edge the testbench picks from the message's beats
+        kind = n % 5
+        if kind in (0, 1):
+            side[index] = not side.get(index, rng.randrange(2))
+            limit = SCORE_HIGHEST if side[index] else SCORE_LOWEST
+            action = "act %%s %d %d %d" % (index, limit, limit)
+        elif kind == 2:
+            action = "cam %%s %d 0x%016x 1 %d" % (index, key, rng.randrange(2))
+        elif kind == 3:
+            action = "cam %%s %d 0x%016x 1 0" % (index, rng.randrange(1 << 64))
+        else:
+            action = "cam %%s %d 0x%016x %d 1" % (index, key, rng.randrange(2))
+
+        # A long message, followed in every third datagram by a short one of the same instrument
+        length = rng.randrange(1000, 1200)
+        msgs = [build_message(rng, feed, prof.framing, lay, length, key)]
+        if n % 3 == 2:
+            msgs.append(build_message(rng, feed, prof.framing, lay, lay.trigger_end + 1 + rng.randrange(8), key))
+        stim.messages += len(msgs)
+        key_beat = (start + lay.key_end) // BEAT
+        last_beat = (start + length - 1) // BEAT
+        prof.frame(prof.datagram(msgs), gap=8, actions=[action % ("%d %d" % (key_beat, last_beat))],
+                   dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+
+        # Short messages of the instrument after the write has settled, which read its state
+        follow = [build_message(rng, feed, prof.framing, lay, lay.trigger_end + 1 + rng.randrange(16), key)
+                  for _ in range(rng.randrange(2, 5))]
+        stim.messages += len(follow)
+        prof.frame(prof.datagram(follow), gap=40, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+    return feed, stim
+
+
 def gen_registers(rng):
     feed = base_feed(rng, n_types=2, n_insts=8)
     stim = Stimulus(rng, feed)
@@ -1474,6 +1580,8 @@ TESTS = {
     "swap_under_load": gen_swap_under_load,
     "frame_limits": gen_frame_limits,
     "fcs_back_to_back": gen_fcs_back_to_back,
+    "swap_drain": gen_swap_drain,
+    "live_edges": gen_live_edges,
 }
 
 

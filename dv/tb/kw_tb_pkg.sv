@@ -533,7 +533,11 @@ package kw_tb_pkg;
     longint outcome_edge;
     longint accept_edge;
     longint first_edge;
+    longint end_edge;
     int unsigned frame_number;
+
+    // Counter of the outcome of an accepted message, before any FCS suppression
+    int unsigned reason;
 
     // Decision inputs, for the limit checks of score_limits
     int raw_score;
@@ -567,6 +571,9 @@ package kw_tb_pkg;
     int unsigned messages;
     int unsigned decisions;
     int unsigned trace;
+
+    // Discarded state updates that would have changed a word
+    int unsigned lost_updates;
 
     function new();
       reset();
@@ -849,6 +856,7 @@ package kw_tb_pkg;
       accept_edge = fr.beat_edge[(base + MinMessage - 1) / BeatBytes];
       acc.accept_edge = accept_edge;
       acc.first_edge = fr.beat_edge[base / BeatBytes];
+      acc.end_edge = end_edge;
       acc.rec[63:35] = 29'(s);
       accepted.push_back(acc);
       sp = context_for(s);
@@ -874,6 +882,7 @@ package kw_tb_pkg;
     endfunction
 
     function void drop(kw_frame fr, int unsigned counter, longint outcome_edge, ref kw_expect frame_records[$]);
+      if (accepted.size() > 0) accepted[$].reason = counter;
       // Drops wait for the FCS check like records, then count in their own counter
       if (fr.data.fcs && fr.beats_sent == fr.beats() && outcome_edge + Latency >= fr.beat_edge[fr.beats_sent-1] + 4)
         count[CNT_DROP_FCS]++;
@@ -1024,7 +1033,7 @@ package kw_tb_pkg;
       // State update at message end
       discard = update_discarded(inst, k_edge, end_edge);
       cover_update(inst, k_edge, end_edge, discard);
-      if (!discard) begin
+      begin
         bit [63:0] next[StateWords];
         for (int w = 0; w < StateWords; w++) begin
           int unsigned op = c.upd_op[t][w];
@@ -1040,10 +1049,16 @@ package kw_tb_pkg;
             default: ;
           endcase
         end
-        for (int w = 0; w < StateWords; w++) state[inst][w] = next[w];
+        if (discard) begin
+          bit changed = 0;
+          for (int w = 0; w < StateWords; w++) if (next[w] != state[inst][w]) changed = 1;
+          if (changed) lost_updates++;
+        end
+        if (!discard) for (int w = 0; w < StateWords; w++) state[inst][w] = next[w];
       end
 
       // Record
+      accepted[$].reason = trig_ok ? CNT_DEC_PASS : CNT_FLAGGED_PASS;
       r = new();
       r.outcome_edge = outcome_edge;
       r.due = outcome_edge + Latency;

@@ -493,3 +493,427 @@
     drain();
     check_all("arm_pool");
   endtask
+
+  // Edge of the first rise of irq since the watch was armed, -1 before it
+  longint irq_rise = -1;
+  bit irq_before;
+
+  always @(posedge clk) begin
+    if (irq_rise < 0 && irq === 1'b1 && !irq_before) irq_rise = edge_count;
+    irq_before = irq === 1'b1;
+  end
+
+  // One swap of swap_drain, with the edges that bound its flip
+  typedef struct {
+    int unsigned seq;
+    int unsigned previous_seq;
+    longint flip_low;
+    longint flip_high;
+    longint swapped;
+  } drain_swap_t;
+
+  drain_swap_t drain_swaps[$];
+
+  // Arm the shadow and follow the swap through the SWAPPED interrupt. The moment SWAPPED rises,
+  // the bias of the new shadow is rewritten, because a message of the old context that was still
+  // in flight would then show the new bias in its score.
+  task automatic drain_arm(bit [31:0] crc);
+    kw_axil_req req;
+    drain_swap_t ds;
+    kw_swap_point sp = new();
+    kw_image poisoned;
+    bit [31:0] status;
+    bit [31:0] swap_seq;
+    longint start;
+    reg_write(REG_IRQ_STATUS, 0, 32'(1) << IrqSwapped);
+    wait_cycles(3);
+    irq_rise = -1;
+    reg_write(REG_CTX_CRC_EXPECT, 0, crc);
+    axil_write(reg_addr(REG_CTX_ARM), 32'h1, req);
+    if (req.resp != 2'b00) fail("CTX_ARM refused in IDLE");
+    ds.flip_low = req.b_edge;
+    do begin
+      axil_read(reg_addr(REG_CTX_STATUS), req);
+      status = req.rdata;
+      if (status[1:0] == CTX_SCANNING) ds.flip_low = req.a_edge;
+      else ds.flip_high = req.b_edge;
+    end while (status[1:0] == CTX_SCANNING);
+    if (status[5]) fail($sformatf("ARM failed with code %0d", status[11:8]));
+    reg_read(REG_CTX_SWAP_SEQ, 0, swap_seq);
+    ds.seq = swap_seq[28:0];
+    ds.previous_seq = model.swaps[$].seq;
+    sp.seq = swap_seq[28:0];
+    sp.ctx = 1 - active_copy;
+    sp.image = copy_img[1-active_copy];
+    model.swaps.push_back(sp);
+    active_copy = 1 - active_copy;
+    swap_count++;
+
+    // Rewrite the bias of the old copy as soon as SWAPPED is raised
+    start = edge_count;
+    while (irq_rise < 0) begin
+      @(posedge clk);
+      if (edge_count - start > 20000) fail($sformatf("SWAPPED not raised 20000 cycles after the flip of seq %0d", ds.seq));
+    end
+    ds.swapped = irq_rise;
+    poisoned = copy_img[1-active_copy].clone(copy_img[1-active_copy].name);
+    poisoned.set(ImageBiasAddr, 32'(rng.range(-20000, 20000)));
+    axil_write(reg_addr(REG_SHADOW, ImageBiasAddr), poisoned.word[ImageBiasAddr], req);
+    if (req.resp != 2'b00) fail($sformatf("shadow write after SWAPPED got response %0d", req.resp));
+    poisoned.frozen = 1;
+    copy_img[1-active_copy] = poisoned;
+    reg_read(REG_CTX_STATUS, 0, status);
+    if (status[1:0] != CTX_IDLE || !status[4] || status[5] || status[2] != active_copy[0] || !status[3])
+      fail($sformatf("after SWAPPED CTX_STATUS is 0x%08h", status));
+    drain_swaps.push_back(ds);
+  endtask
+
+  // Old-context messages of each swap against its SWAPPED edge
+  task automatic check_drain_edges();
+    kw_expect by_seq[int unsigned];
+    longint due_of[int unsigned];
+    int unsigned last_reason[int unsigned];
+    int unsigned any_reason[int unsigned];
+    int unsigned most_in_flight = 0;
+    longint gap_low = 1 << 30;
+    longint gap_high = -1;
+    int unsigned measured = 0;
+    int unsigned reasons[5] = '{CNT_DEC_PASS, CNT_FLAGGED_PASS, CNT_DROP_NO_KEY, CNT_DROP_CAM_MISS, CNT_DROP_UNKNOWN};
+    foreach (model.accepted[i]) by_seq[int'(model.accepted[i].rec[63:35])] = model.accepted[i];
+    foreach (model.expected[i])
+      if (model.expected[i].rec[1:0] != KIND_RETRACT) due_of[int'(model.expected[i].rec[63:35])] = model.expected[i].due;
+    foreach (drain_swaps[j]) begin
+      drain_swap_t ds = drain_swaps[j];
+      kw_expect last;
+      longint limit;
+      int unsigned in_flight = 0;
+      if (ds.seq == ds.previous_seq) continue;
+      if (!by_seq.exists(ds.seq - 1)) begin
+        board.error($sformatf("swap at seq %0d: the model has no message %0d", ds.seq, ds.seq - 1));
+        continue;
+      end
+      // A message is counted in flight when its last beat or its record comes after the flip began
+      for (int unsigned s = ds.previous_seq; s < ds.seq; s++)
+        if (by_seq.exists(s) && (by_seq[s].end_edge >= ds.flip_low || (due_of.exists(s) && due_of[s] >= ds.flip_low))) begin
+          in_flight++;
+          any_reason[by_seq[s].reason]++;
+        end
+      if (in_flight > most_in_flight) most_in_flight = in_flight;
+      last = by_seq[ds.seq-1];
+
+      // SWAPPED is set after the last beat of the last old message and at most 16 cycles after it
+      // or after the flip, whichever is later. irq is sampled one edge after the status bit is set,
+      // and one more edge is allowed for a registered irq.
+      limit = (last.end_edge > ds.flip_high ? last.end_edge : ds.flip_high) + 16 + 2;
+      if (ds.swapped < last.end_edge + 2)
+        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, before the last beat of seq %0d at %0d", ds.seq,
+                              ds.swapped, ds.seq - 1, last.end_edge));
+      if (ds.swapped > limit)
+        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, last beat of seq %0d at %0d, flip by %0d", ds.seq,
+                              ds.swapped, ds.seq - 1, last.end_edge, ds.flip_high));
+      if (last.end_edge >= ds.flip_low) last_reason[last.reason]++;
+      if (last.end_edge >= ds.flip_high) begin
+        measured++;
+        if (ds.swapped - last.end_edge < gap_low) gap_low = ds.swapped - last.end_edge;
+        if (ds.swapped - last.end_edge > gap_high) gap_high = ds.swapped - last.end_edge;
+      end
+    end
+    $display("[tb] %0d swaps, %0d with the last old message ending after the flip, SWAPPED %0d to %0d edges after its last beat",
+             drain_swaps.size(), measured, gap_low, gap_high);
+    $display("[tb] at most %0d old messages in flight at a flip", most_in_flight);
+    foreach (reasons[i]) begin
+      $display("[tb] %s: %0d in flight at a flip, %0d last of the old context", counter_names[reasons[i]],
+               any_reason.exists(reasons[i]) ? any_reason[reasons[i]] : 0,
+               last_reason.exists(reasons[i]) ? last_reason[reasons[i]] : 0);
+      if (!last_reason.exists(reasons[i]))
+        board.error($sformatf("no swap drained with a %s message last in flight", counter_names[reasons[i]]));
+    end
+    if (most_in_flight < MaxMessages) board.error($sformatf("at most %0d old messages in flight at a flip", most_in_flight));
+    if (board.errors.size() > 0) fail(board.errors[0]);
+  endtask
+
+  // Swaps under full load with every drop kind in flight, failed ARMs before good ones, and the old
+  // copy rewritten the moment SWAPPED rises
+  task automatic test_swap_drain();
+    kw_image img_a;
+    kw_image img_b;
+    kw_swap_point plan = new();
+    int unsigned swaps = swaps_wanted > 0 ? swaps_wanted : 16;
+
+    // Load both models with four writes in flight, to keep the test short
+    axil.max_writes = 4;
+    setup(1, img_a);
+    img_b = new_ensemble("model_b");
+    load_shadow(img_b);
+    axil.max_writes = 1;
+    reg_write(REG_IRQ_ENABLE, 0, 32'(1) << IrqSwapped);
+
+    // Hold bready and rready low at random while the line runs at full rate
+    axil.rng = rng;
+    axil.stall_pct = 20;
+    axil.stall_max = 24;
+    loop_frames = 1;
+    traffic_done = 0;
+    fork
+      feed_frames();
+      run_actions();
+      begin
+        for (int n = 0; n < swaps; n++) begin
+          kw_axil_req req;
+          plan.time_in(traffic_rng);
+          wait_cycles(plan.delay);
+          case (n % 4)
+            // One word of the shadow written wrong, refused by the CRC, then written again
+            2: begin
+              kw_image good = copy_img[1-active_copy];
+              kw_image bad = good.clone($sformatf("%s_bad%0d", good.name, n));
+              int unsigned w;
+              bit [31:0] flip;
+              do w = rng.below(ImageWords); while (kw_image::mask(w) == 0);
+              do flip = 32'(rng.next()) & kw_image::mask(w); while (flip == 0);
+              bad.set(w, bad.word[w] ^ flip);
+              load_shadow(bad);
+              arm(good.crc(), ARM_BAD_CRC, req);
+              load_shadow(good);
+              drain_arm(good.crc());
+            end
+            // Rollback armed first with a wrong CRC
+            3: begin
+              arm(~copy_img[1-active_copy].crc(), ARM_BAD_CRC, req);
+              drain_arm(copy_img[1-active_copy].crc());
+            end
+            default: drain_arm(copy_img[1-active_copy].crc());
+          endcase
+          $display("[tb] swap %0d at seq %0d: flip between edges %0d and %0d, SWAPPED at %0d", n + 1,
+                   drain_swaps[$].seq, drain_swaps[$].flip_low, drain_swaps[$].flip_high, drain_swaps[$].swapped);
+        end
+        traffic_done = 1;
+      end
+    join
+    axil.stall_pct = 0;
+    drain();
+    check_all("swap_drain");
+    check_drain_edges();
+  endtask
+
+  // Messages of a frame without tag or IP options: frame offset of each and its length
+  function automatic void frame_messages(kw_frame_data fd, ref int unsigned base[$], ref int unsigned len[$]);
+    kw_global g = feed.global_cfg;
+    int unsigned udp = 34;
+    int unsigned payload = {fd.bytes[udp+4], fd.bytes[udp+5]} - 8;
+    int unsigned cursor = g.hdr_len;
+    base.delete();
+    len.delete();
+    while (cursor + MinMessage <= payload && base.size() < MaxMessages) begin
+      int unsigned at = udp + 8 + cursor + g.len_offset;
+      int field = g.len_wide ? int'(g.len_be ? {fd.bytes[at], fd.bytes[at+1]} : {fd.bytes[at+1], fd.bytes[at]})
+                             : int'(fd.bytes[at]);
+      int m = field + g.len_adjust;
+      if (m < int'(MinMessage)) break;
+      base.push_back(udp + 8 + cursor);
+      len.push_back(m);
+      cursor += m;
+    end
+  endfunction
+
+  // Beat of a message's key end, from the layout of its type byte
+  function automatic int unsigned key_beat_of(kw_frame_data fd, int unsigned base);
+    int unsigned code = fd.bytes[base+feed.global_cfg.type_offset];
+    for (int t = 0; t < Types; t++) begin
+      kw_layout lay = feed.layouts[t];
+      if (lay.used && lay.code == code) return (base + lay.desc_off[lay.key] + lay.desc_len[lay.key] - 1) / BeatBytes;
+    end
+    fail($sformatf("frame line %0d: no layout for type code 0x%02h", fd.line, code));
+    return 0;
+  endfunction
+
+  // Wait until the clock is low after edge n - 1, so that a request queued now is issued at edge n
+  task automatic before_edge(longint n, string what);
+    do @(negedge clk); while (edge_count < n);
+    if (edge_count != n) fail($sformatf("%s: edge %0d has passed", what, n));
+  endtask
+
+  // Staging writes of a live write
+  task automatic live_stage(kw_action act);
+    if (act.kind == "act") reg_write(REG_ACT_BUY, act.index, 32'(act.buy));
+    else begin
+      reg_write(REG_CAM_KEY_LO, act.index, act.key[31:0]);
+      reg_write(REG_CAM_KEY_HI, act.index, act.key[63:32]);
+    end
+  endtask
+
+  // Queue the write that makes a live write take effect
+  function automatic kw_axil_req live_commit(kw_action act, int unsigned addr_delay, int unsigned data_delay);
+    kw_axil_req req = new();
+    req.write = 1;
+    req.strb = 4'hF;
+    req.addr = act.kind == "act" ? reg_addr(REG_ACT_SELL, act.index) : reg_addr(REG_CAM_CTRL, act.index);
+    req.data = act.kind == "act" ? 32'(act.sell) : {29'd0, act.clear, act.valid, 1'b1};
+    req.addr_delay = addr_delay;
+    req.data_delay = data_delay;
+    axil.wq.push_back(req);
+    return req;
+  endfunction
+
+  // Hand a finished live write to the model
+  task automatic live_log(kw_action act, kw_axil_req req);
+    kw_live_write wr = new();
+    while (!req.done) @(posedge clk);
+    if (req.resp != 2'b00) fail($sformatf("live write of 0x%05h got response %0d", req.addr, req.resp));
+    wr.is_cam = act.kind == "cam";
+    wr.index = act.index;
+    wr.key = act.key;
+    wr.valid = act.valid;
+    wr.clear = act.clear;
+    wr.buy = act.buy;
+    wr.sell = act.sell;
+    wr.w_edge = req.w_edge;
+    wr.b_edge = req.b_edge;
+    model.writes.push_back(wr);
+  endtask
+
+  localparam string timing_names[4] = '{"b = k - 8", "w = k + 8", "b = e - 8", "w = e + 8"};
+  localparam string shape_names[4] = '{"together", "address first", "data first", "bready held"};
+  localparam string live_kind_names[4] = '{"INST_ACT writes", "commits of the same key", "commits of a new key",
+                                           "commits that invalidate"};
+  localparam int unsigned SkewCycles = 24;
+  localparam int unsigned HeldCycles = 40;
+
+  // INST_CAM commits and INST_ACT writes placed exactly on the edges of the windows of a message of
+  // their own instrument, with the address and data channels apart or the response held
+  task automatic test_live_edges();
+    kw_image img_a;
+    int unsigned latency[2];
+    int unsigned hits[2][4][4];
+    int unsigned tries[2][4][4];
+    int unsigned by_kind[4][4];
+    int unsigned single = 0;
+    int unsigned paired = 0;
+    int unsigned spare = 0;
+    setup(1, img_a);
+
+    // Response latency of a SELL write and of a commit on a quiet line, to an entry without traffic
+    while (feed.inst_key.exists(spare)) spare++;
+    for (int kind = 0; kind < 2; kind++) begin
+      kw_action act = new();
+      kw_axil_req req;
+      act.kind = kind == 0 ? "act" : "cam";
+      act.index = spare;
+      live_stage(act);
+      req = live_commit(act, 0, 0);
+      live_log(act, req);
+      latency[kind] = int'(req.b_edge - req.accept_edge());
+      $display("[tb] %s response %0d edges after address and data", kind == 0 ? "INST_ACT.SELL" : "INST_CAM.CTRL",
+               latency[kind]);
+    end
+
+    foreach (items[i]) begin
+      kw_frame_data fd = items[i].frame;
+      kw_action act;
+      kw_frame fr;
+      kw_axil_req req;
+      int unsigned base[$];
+      int unsigned len[$];
+      int unsigned timing;
+      int unsigned channels;
+      int unsigned addr_delay = 0;
+      int unsigned data_delay = 0;
+      int unsigned kind;
+      bit pair;
+      longint start;
+      longint k;
+      longint e;
+      longint last_end;
+      longint target;
+      longint issue;
+      longint response;
+      if (fd == null) continue;
+      while (!stream.idle()) @(posedge clk);
+      if (fd.actions.size() == 0) begin
+        stream.queue.push_back(make_frame(fd));
+        continue;
+      end
+
+      // The write's edge and the shape of its channels
+      act = fd.actions[0];
+      kind = act.kind == "cam";
+      frame_messages(fd, base, len);
+      pair = base.size() > 1;
+      if (pair) begin
+        timing = 1 + paired % 2;
+        channels = (paired / 2) % 4;
+        paired++;
+      end else begin
+        timing = single % 4;
+        channels = (single / 4) % 4;
+        single++;
+      end
+      if (channels == 1) data_delay = SkewCycles;
+      if (channels == 2) addr_delay = SkewCycles;
+      live_stage(act);
+
+      // Pin the frame, so that the key and last beats of its first message land at known edges
+      start = edge_count + 100;
+      fr = new(fd);
+      fd.gap = 0;
+      fr.earliest = start;
+      k = start + key_beat_of(fd, base[0]);
+      e = start + (base[0] + len[0] - 1) / BeatBytes;
+      last_end = start + (base[$] + len[$] - 1) / BeatBytes;
+      stream.queue.push_back(fr);
+      case (timing)
+        0: target = k - 8;
+        1: target = k + 8;
+        2: target = e - 8;
+        default: target = e + 8;
+      endcase
+      if (timing % 2 == 1) issue = target - data_delay - 1;
+      else if (channels == 3) issue = timing == 0 ? target - HeldCycles : k + 7;
+      else issue = target - latency[kind] - 1 - (addr_delay > data_delay ? addr_delay : data_delay);
+      response = timing % 2 == 0 ? target : timing == 1 ? e - 8 : target + HeldCycles;
+
+      // Issue the write, and hold its response until the edge before the one it must land on
+      if (channels == 3) axil.hold_bready = 1;
+      before_edge(issue, "live write issue");
+      req = live_commit(act, addr_delay, data_delay);
+      if (channels == 3) begin
+        before_edge(response - 1, "held response");
+        if (s_axil_bvalid !== 1'b1) fail("the held response is not ready at its edge");
+        axil.hold_bready = 0;
+      end
+      live_log(act, req);
+      tries[pair][timing][channels]++;
+      if ((timing % 2 == 0 ? req.b_edge : req.w_edge) == target) hits[pair][timing][channels]++;
+      else
+        $display("[tb] frame line %0d: %s %s missed, address %0d data %0d response %0d, key beat %0d, last beat %0d",
+                 fd.line, timing_names[timing], shape_names[channels], req.a_edge, req.w_edge, req.b_edge, k, e);
+      by_kind[act.kind == "act" ? 0 : !act.valid ? 3 : act.key == feed.inst_key[act.index] ? 1 : 2][timing]++;
+
+      // Put the instrument's key back once its messages have ended
+      while (!stream.idle() || edge_count < last_end + 24) @(posedge clk);
+      if (act.kind == "cam" && (act.key != feed.inst_key[act.index] || !act.valid))
+        cam_commit(act.index, feed.inst_key[act.index], 1'b1, 1'b0);
+    end
+    traffic_done = 1;
+    drain();
+    check_all("live_edges");
+    $display("[tb] %0d discarded updates would have changed the state", model.lost_updates);
+    if (model.lost_updates == 0) board.error("no discarded update would have changed the state");
+
+    // Every edge with every shape of the channels, alone and with a second message after it
+    for (int p = 0; p < 2; p++)
+      for (int t = 0; t < 4; t++) begin
+        string line = $sformatf("[tb] %s %s:", p ? "pair  " : "single", timing_names[t]);
+        for (int s = 0; s < 4; s++) begin
+          line = {line, $sformatf(" %s %0d/%0d", shape_names[s], hits[p][t][s], tries[p][t][s])};
+          if ((p == 0 || t inside {1, 2}) && hits[p][t][s] == 0)
+            board.error($sformatf("no %s write landed at %s with channels %s", p ? "paired" : "single",
+                                  timing_names[t], shape_names[s]));
+        end
+        $display("%s", line);
+      end
+    foreach (by_kind[n])
+      $display("[tb] %s by edge: %0d, %0d, %0d, %0d", live_kind_names[n], by_kind[n][0], by_kind[n][1], by_kind[n][2],
+               by_kind[n][3]);
+    if (board.errors.size() > 0) fail(board.errors[0]);
+  endtask

@@ -1446,6 +1446,8 @@ module tb_top;
       "reset_pulse",
       "axil_handshake",
       "arm_pool",
+      "swap_drain",
+      "live_edges",
       "score_limits": return 1;
       default: return 0;
     endcase
@@ -1588,6 +1590,22 @@ module tb_top;
     wait (dispatch);
     if (test_name == "arm_pool") begin
       test_arm_pool();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "swap_drain") begin
+      test_swap_drain();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "live_edges") begin
+      test_live_edges();
       finish_test();
     end
   end

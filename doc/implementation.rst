@@ -288,12 +288,12 @@ script that the table names.
      - After the hold check, the output ports are repaired once more with the minimum output
        delay of every output lowered by 25 ps, and the changed nets are routed again. The script
        then reads ``syn/kw.sdc`` again, so the later stages and sign-off use the constraints of
-       the repository. It is meant for the hold miss of ``kw_extract`` (see `kw_extract`_).
+       the repository. It closed the hold miss of ``kw_extract`` (see `kw_extract`_).
    * - RAM tile channels (``KW_MACRO_CHANNEL``, ``syn/pnr/macros.tcl``)
      - 10 um by default, 20 um for ``kw_state``
      - The 20 RAM tiles of ``kw_state`` are placed as a fixed grid in the middle of the core, with
        a routing channel on the pin side of each column. At 10 um the detailed route of
-       ``kw_state`` found no path for 19 nets (see `kw_state`_).
+       ``kw_state`` found no path for 19 nets, and at 20 um for 18 (see `kw_state`_).
    * - Constant propagation into kept blocks (``SYNTH_OPT_HIER``)
      - ``kw_node``
      - Without it about half of the cells of ``kw_node_tree`` selected and compared constant bins
@@ -315,8 +315,7 @@ crossing in ``syn/kw.sdc``, which does not touch their ports. The ``kw_csr`` row
 on the same ``kw_csr`` RTL and flow settings, made before the front-end constraints of
 ``syn/kw.sdc`` changed, which do not apply to its ports.
 
-The ``kw_state`` and ``kw_extract`` rows come from the earlier settings, before the 20 um channels
-and the output port hold margin. Layouts of both units with the new settings are running.
+The ``kw_state`` row comes from its fifth attempt, with the 20 um channels of ``syn/config.mk``.
 
 .. list-table:: ``make pnr UNIT=<unit>``
    :header-rows: 1
@@ -444,31 +443,32 @@ and the output port hold margin. Layouts of both units with the new settings are
      - pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40)
    * - ``kw_extract``
      - ``KW_CFG_PNR_REDUCED``
-     - 40,630
-     - 4,458
-     - +443.8 (0)
-     - +1,336.4 (0)
-     - +52.6 (0)
-     - -5.2 (-24.9)
+     - 41,450
+     - 4,518
+     - +441.3 (0)
+     - +1,334.6 (0)
+     - +52.9 (0)
+     - +2.7 (0)
      - 0
-     - 250 min, of which about 34 min paused
-     - 12.3 GB
-     - miss at the earlier settings (second attempt, utilization 25, density 0.45, layer
-       adjustment 0.40, no output port hold margin): hold at the fast corner after sign-off
-       parasitics
+     - 125 min of stages, 159 min in all
+     - 13.4 GB
+     - pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40, output port
+       hold margin 25 ps). The second attempt, without the port margin, missed hold at the fast
+       corner by 5.2 ps (total -24.9 ps)
    * - ``kw_state``
      - ``KW_CFG_PNR``
-     - 50,518 at global route
-     - 11,329 before the hold check
-     - +211.7 (0) at global route
-     - +478.5 (0) at global route
-     - +49.9 (0) at global route
-     - +8.2 (0) at global route
-     - detailed route stopped by 19 unroutable nets
-     - 167 min to global route, 14 min of detailed routing
-     - 13.3 GB
-     - miss at the earlier settings (fourth attempt, 10 um channels): the detailed router found no
-       path for 19 nets in the routing channel of one column of RAM tiles
+     - 49,518 at global route, before the hold check
+     - 11,294 before the hold check
+     - +186.7 (0) at global route, worst of both corners
+     - not reported
+     - not reported
+     - +7.7 (0) at global route, worst of both corners
+     - detailed route stopped by 18 unroutable nets
+     - 103 min to global route, 34 min of detailed routing
+     - 14.1 GB
+     - miss (fifth attempt, 20 um channels): the detailed router found no path for 18 nets next
+       to the pins of one column of RAM tiles. The fourth attempt (10 um channels) had +211.7 ps
+       setup and +8.2 ps hold at global route and 19 such nets
    * - ``kw_node``
      - ``KW_CFG_PNR_REDUCED``
      - 17,481
@@ -483,8 +483,9 @@ and the output port hold margin. Layouts of both units with the new settings are
      - pass (third attempt, constants propagated into ``kw_node_tree``)
 
 Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps
-that the repair aims for, because the OpenRCX parasitics of sign-off take about half of the margin
-(in ``kw_extract`` they took all of it, see `kw_extract`_).
+that the repair aims for, because the OpenRCX parasitics of sign-off take about half of the margin.
+In ``kw_extract`` they took all of it on the output ports until those were given 25 ps more (see
+`kw_extract`_).
 The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or
 from a flop to a port through no logic. ``syn/kw.sdc`` takes the port-delay reference from the
 first flop of the unit by name, which in ``kw_state`` arrived 27 ps earlier than the endpoint flop.
@@ -543,6 +544,10 @@ With utilization 25, density 0.45 and a layer adjustment of 0.40 both units rout
      - 25, 0.45, 0.40
      - 9,168, 1,219, 624, 8, 0
      - hold miss at the fast corner
+   * - ``kw_extract``, third attempt
+     - 25, 0.45, 0.40, output port hold margin 25 ps
+     - 9,173, 1,073, 653, 17, 0
+     - pass
 
 kw_extract
 ~~~~~~~~~~
@@ -556,8 +561,15 @@ took at least 15 ps of that. Its detailed route was paused twice, for about 17 m
 keep three detailed routes within the memory of the machine.
 
 ``syn/config.mk`` now sets ``KW_PORT_HOLD_MARGIN`` to 25 for ``kw_extract``, so its output ports
-are repaired once more at global route with the minimum output delay lowered by 25 ps. A layout
-with this setting is running. A hold uncertainty of its own has not been tried.
+are repaired once more at global route with the minimum output delay lowered by 25 ps. In the
+third attempt (``make pnr UNIT=kw_extract NUM_CORES=4``) that repair found 673 of the 911 outputs
+short of the lowered requirement, at worst by 15.0 ps, and inserted 673 buffers. With the
+constraints of ``syn/kw.sdc`` read again, hold was +10.1 ps and setup +398.4 ps at global route.
+The detailed route took 71 minutes and ended with no violation, and sign-off gave +2.7 ps of hold
+at the fast corner. The first start of this attempt stopped at global route, because the step read
+``SDC_FILE``, which ORFS passes to synthesis only. The step now reads ``KW_SDC_FILE``, and the
+layout was resumed from its clock tree (``make pnr UNIT=kw_extract NUM_CORES=4 PNR_RESUME=1``),
+which only the global route step and the stages after it depend on.
 
 kw_state
 ~~~~~~~~
@@ -595,8 +607,24 @@ centre of at least 1,000 tile pins. The detailed route was run with 5 threads af
 resumed from its global route (``make pnr UNIT=kw_state PNR_RESUME=1``), because the first 2-thread
 start of it was stopped to give it the cores of a paused route.
 
-``syn/config.mk`` now sets ``KW_MACRO_CHANNEL`` to 20 for ``kw_state``, so its channels are 20 um
-wide. That needs a layout from the floorplan on, and that layout is running.
+The fifth attempt (``make pnr UNIT=kw_state NUM_CORES=4``) widened every channel to 20 um
+(``KW_MACRO_CHANNEL``). It reached global route in 103 minutes with +186.7 ps of setup slack, and
+its hold check after global route needed two passes (-8.2 ps, then +7.7 ps, with 2,008 buffers).
+The detailed route stopped after 34 minutes with ``DRT-0255`` again, at 14.1 GB. The router found
+no path for 18 nets, all in routing boxes at x = 91.8 to 95.8 um, which hold the pin edge of the
+column at x = 94.2 um (``u_state_ram.g_row[0].g_column[4]`` to ``[7]``). The wider channel did not
+help, because the failures sit within 2.5 um of the pins, and in both attempts they fell on the
+column whose channel holds the centre of the core.
+
+The router warns that the pins of the tiles are not on its routing grid (``DRT-0418`` and
+``DRT-0419``, 1,000 warnings each before the log limit). The pins of ``fakeregfile_128x64`` are
+on M4, whose tracks have a pitch of 48 nm from an offset of 12 nm, and a pin lies on a track when
+its tile starts on a multiple of 48 nm. ``syn/pnr/macros.tcl`` rounds each tile origin to the
+placement row height of 270 nm only. The four rows of tiles start at y = 18.09, 53.73, 89.37 and
+125.01 um, none a multiple of 48 nm, so every tile pin sits off the M4 tracks and needs an off-grid
+access next to about 800 other pins. Snapping the tile origins to the track grid as well
+(a multiple of 2.16 um in y) is the next step and has not been tried, because the two attempts
+that this layout was given have been made.
 
 kw_node
 ~~~~~~~

@@ -81,23 +81,21 @@ one value of it:
 
 ## Release status
 
-This version is not release 1.0. Every feature is in RTL and tested at the top level, the targets
-are measured, and coverage, proofs and mutants pass in CI, but `make pnr` is not clean. Ten of the
-twelve units pass. With the earlier settings the detailed route of `kw_state` stopped on pins of
-the RAM tiles that it could not reach, and `kw_extract` routed cleanly but missed hold at the fast
-corner by 5.2 ps after sign-off parasitics. `syn/config.mk` now gives `kw_state` wider RAM channels
-and `kw_extract` more hold margin on its output ports, and the layouts of both units with these
-settings are running (see Layout and Known issues).
+This version is not release 1.0, because `make pnr` is not clean. Every feature is in RTL and
+tested at the top level, the targets are measured, and coverage, proofs and mutants pass in CI.
+Eleven of the twelve units pass `make pnr`. `kw_state` meets setup and hold at global route, but
+its detailed route stops with 18 nets that the router finds no path for, next to the pins of one
+column of RAM tiles. The pins of the tiles are off the routing grid of their layer, and snapping
+the tile positions to that grid is the next step, which has not been tried (see Layout and
+Known issues).
 
 ## Results
 
 The test figures come from the `make test` step of `.ci/run` on a clean clone of this RTL and
 testbench. That step built the testbench at the shipped size and passed every unit testbench and
-all 46 top-level tests of the list (50 in all). On that build `random` seed 4, which
-`make targets` runs, also passes with the strengthened feed of `random`
-(`make test TEST=random SEED=4`), and the targets of `make targets` other than `swap_under_load`
-were run again through `scripts/run_tests.py --list` with the other lines of
-`dv/tests/targets.txt`.
+all 53 top-level tests of the list (57 in all). `make targets` ran on this RTL with the testbench
+as it was before the tests `frame_limits`, `fcs_back_to_back`, `lane_pressure`,
+`state_forwarding`, `swap_rejected`, `swap_drain` and `live_edges` were added.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
@@ -107,44 +105,46 @@ were run again through `scripts/run_tests.py --list` with the other lines of
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps, 993,408 messages, none lost, L = 10, spread 0 |
 | Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`) | 60 swaps, 74,028 records, none lost |
 | Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (715 of 715), branches 100% (529 of 529), 115 of 115 bins |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (715 of 715), branches 100% (529 of 529), 120 of 120 bins |
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 79 of 79 properties by k-induction, 13 of 13 cover points |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass, and all 14 control outputs are known through reset |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 28 killed, 2 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 2,051 s with `NPROC=4` beside a layout job, which does not measure the target |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,460 s (24.3 minutes) on 8 cores. Not measured on 2 cores for this commit |
 
 Notes on the figures:
 
 - Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2.
   `latency_soak` gave 16,940 records of 20,003 messages in `make test` and 169,174 records of
   200,004 messages in its one run in `make targets`, and the other messages were counted drops.
-- Swaps. The 1,000 swaps load a fresh model every 50th swap. They ran once on the CI build of this
-  RTL, in 2,919 s, on an earlier testbench (see Known issues). In both swap runs every message kept
-  its context.
+- Swaps. The 1,000 swaps load a fresh model every 50th swap, and took 1,441 s in `make targets`.
+  In both swap runs every message kept its context.
+- Targets. `make targets` passed all five runs in 44.8 minutes with 3 jobs: `latency_soak`,
+  `rate` (72,728 records), `swap_under_load` (993,408 records), `retract` (529 records of 548
+  messages) and `random` seed 4 (763 records of 914 messages), each at L = 10 and spread 0.
 - Retracts. Every record, retracts included, is compared edge for edge with the model, which
   places each retract at E + 4.
-- Coverage. The CI run used the 10 tests of `dv/coverage/ci_tests.txt`, with 62 points excluded
-  (each with a reason) and all 115 bins of the 15 covergroups hit. The last whole-list
-  `make coverage` (46 tests, all passed) gave the same figures on an earlier testbench, and the CI
-  list reached all 944 points that the whole list reached.
+- Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 62 points excluded
+  (each with a reason) and all 120 bins of the 17 covergroups hit. The last whole-list
+  `make coverage` ran the 51 tests of the list before `swap_drain` and `live_edges` were added.
+  All passed with the same figures, and the CI list reached all 949 points that the whole list
+  reached.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, but
   `messages` also assumes a trigger end of at most byte 262 (see Known issues).
 - Gate level. The netlist, the records compared and the reset check are described in
   [doc/implementation.rst](doc/implementation.rst).
 - Mutants. In CI 29 rows ran in the guarded build and row 26 on its own copy. Rows 4 and 21 were
   proved equivalent with eqy on a copy of the changed expression at the widths of the unit
-  (`dv/mutants/m4.eqy`, `m21.eqy`). The test plan gives the history of the table. CI ran rows 13
-  and 31 with `lane_alignment` and `same_instrument`, which kill them through design assertions
-  only. The rows now name `lane_pressure` and `state_forwarding`, which kill them on their own
-  copies through a record that differs from the model, also with `+NO_RTL_ASSERT`
-  (`make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`, and the tests run by hand on the copies).
-- CI time. The `.ci/run` of this RTL and testbench passed every step in 2,051 s with `NPROC=4`,
-  on an 8-core machine running a 3-thread detailed route and, for part of the time, a synthesis
-  beside it. Elab took 89 s, the full-size testbench build 565 s, the proofs 51 s, the coverage
-  build 225 s and its tests 47 s, and the mutants 373 s. The last run on all 8 cores took 1,610 s
-  (26.8 minutes) on an earlier commit of the same RTL, beside one two-thread layout. An earlier run
-  on 2 cores (`taskset -c 0,1`) took 4,774 s (79.6 minutes) and failed at mutant row 31, which then
-  survived its test.
+  (`dv/mutants/m4.eqy`, `m21.eqy`). The test plan gives the history of the table. Rows 13 and 31
+  name `lane_pressure` and `state_forwarding`. In CI a design assertion stops each of them first,
+  and on their own copies both tests also fail on a record that differs from the model with
+  `+NO_RTL_ASSERT` (`make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`, and the tests run by
+  hand on the copies).
+- CI time. The `.ci/run` of this RTL and testbench passed every step in 1,460 s on the 8-core
+  machine, which for its first 10 minutes also ran a 3-job `make coverage` and the sign-off of a
+  layout. Elab took 60 s, the full-size testbench build 458 s, the proofs 40 s, the coverage build
+  131 s and its tests 47 s, and the mutants 321 s, with a peak of 1.4 GB in one process. The last
+  run on 2 cores (`taskset -c 0,1`) took 4,774 s (79.6 minutes) on an earlier commit and failed at
+  mutant row 31, which then survived its test.
 
 ### Synthesis
 
@@ -175,21 +175,25 @@ and their reasons, area, run time, memory and the history of each unit are in
 | `kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | +569.5 | +1,371.1 | +38.3 | +2.0 | 0 | pass |
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | +299.2 | +651.7 | +56.4 | +5.1 | 0 | pass, signed off again against the current split of `dirs_t` |
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | +253.1 | +754.8 | +48.0 | +5.1 | 0 | pass |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | 40,630 | +443.8 | +1,336.4 | +52.6 | -5.2 (-24.9) | 0 | layout with the new settings running. Figures from the earlier settings (hold missed at BC) |
-| `kw_state` | `KW_CFG_PNR` | 50,518 | +211.7 | +478.5 | +49.9 | +8.2 | detailed route stopped, 19 nets unroutable | layout with the new settings running. Figures from the earlier settings, at global route |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | 41,450 | +441.3 | +1,334.6 | +52.9 | +2.7 | 0 | pass |
+| `kw_state` | `KW_CFG_PNR` | 49,518 at global route | +186.7 at global route | not reported | not reported | +7.7 at global route | detailed route stopped, 18 nets unroutable | miss |
+
+The `kw_state` row comes from its fifth attempt, which stopped in detailed routing. Its cells are
+counted before the hold check after global route, and its slacks are the worst of both corners
+with global route parasitics after that check.
 | `kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | +171.0 | +664.1 | +49.7 | +5.9 | 0 | pass |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` and `kw_extract` have no passing layout, so `make pnr` without `UNIT=` fails. Their layouts with 20 um RAM channels (`KW_MACRO_CHANNEL`) and with the output ports repaired once more at global route with the minimum output delay lowered by 25 ps (`KW_PORT_HOLD_MARGIN`) are running (see [doc/implementation.rst](doc/implementation.rst)). |
-| Figures from earlier testbenches | The 1,000 swaps of `make targets` ran before the invariants of the proofs `link` and `messages` became testbench assertions, and the last whole-list `make coverage` before `lane_alignment`, `random` and `same_instrument` were strengthened. `make gls` ran `random` seed 1 with its earlier feed, and none of these runs has been repeated. |
-| Coverage in CI from a chosen list | CI runs only the 10 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| CI time | The 8-core and 2-core figures come from earlier commits, and the RTL and testbench of this commit were run only with `NPROC=4` beside a layout job (see the notes under Results). |
+| `make pnr` not clean | `kw_state` has no passing layout, so `make pnr` without `UNIT=` fails. Its detailed route stopped with 18 unroutable nets next to the pins of one column of RAM tiles with 20 um channels, and with 19 with 10 um channels. Its tile origins are rounded to the placement rows only, so every tile pin lies off the M4 tracks. Snapping the tiles to the track grid has not been tried (see [doc/implementation.rst](doc/implementation.rst)). |
+| Figures from earlier testbenches | `make targets` ran before the seven newest tests were added, and the last whole-list `make coverage` before `swap_drain` and `live_edges`. `make gls` ran `random` seed 1 with an earlier feed, and has not been repeated. |
+| Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
+| CI time | The 2-core figure comes from an earlier commit with fewer tests, on which the run failed at a mutant, so this commit has no 2-core measure (see the notes under Results). |
 | Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
-| Thin hold margins after layout | Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps), and a hold uncertainty of its own has not been tried. |
+| Thin hold margins after layout | Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin, and `kw_extract` needs 25 ps more on its output ports. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps), and a hold uncertainty of its own has not been tried. |
 | E5 lane selects of `kw_binner` not timed | The last `make synth-unit UNIT=kw_binner` gave no figure for the comparator lane selects registered at E5. |
 | Gate-level check at a reduced build | The whole block at `KW_CFG_PNR` would not fit the flattening and Verilator build on a 23 GB machine, so `make gls` runs at `KW_CFG_SMALL`. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Frames built before the simulation | `dv/gen/kw_gen.py` builds the frames, and so their start alignments and message lengths, before the simulation starts. Ensembles, gaps, bursts, live writes and swap points are drawn with `randomize()`. |

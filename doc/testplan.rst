@@ -620,12 +620,12 @@ covergroups were hit. Of the CI list, only ``swap_rejected`` reaches the bin ``f
 once for ``axil_handshake``. ``kw_mux`` has branch points only, because its logic is continuous
 assignments.
 
-The last ``make coverage NPROC=2`` of the whole list (46 tests, tests 542 s on a shared machine)
-passed with the figures of the CI run before this one (115 bins of 15 covergroups), and
-``score_limits`` reaches no point that the other tests miss. It ran before ``lane_alignment``,
-``random`` and ``same_instrument`` were strengthened and before ``swap_rejected`` and its two
-covergroups were added, and has not been repeated, so the CI list has not been checked against the
-current tests. ``swap_rejected`` was added to the CI list by hand.
+The last ``make coverage NPROC=3`` of the whole list ran the 51 tests of the list before
+``swap_drain`` and ``live_edges`` were added (build 220 s, tests 525 s, 12.5 minutes in all, on a
+machine shared with a layout). Every test passed, the figures were those of the CI run above
+(715 of 715 lines, 529 of 529 branches, 120 of 120 bins), and the 11 tests of the CI list reached
+all 949 points that the whole list reached. ``swap_rejected`` was added to the CI list by hand.
+``swap_drain`` and ``live_edges`` have not been run with coverage.
 
 .. list-table:: ``make coverage-ci NPROC=2`` at ``KW_CFG_SMALL``, this RTL and testbench
    :header-rows: 1
@@ -707,8 +707,7 @@ current tests. ``swap_rejected`` was added to the CI list by hand.
      - 529/529 (100.0%)
 
 An earlier ``make coverage-ci`` with the build reused reached the same figures in 247 s. The CI
-list was chosen by ``make coverage-select`` from an earlier run of the whole list, and the last
-``make coverage`` found that it still reaches all 944 points that the whole list reached.
+list was chosen by ``make coverage-select`` from an earlier run of the whole list.
 
 The times below were measured on 8 cores shared with other jobs. The runs with ``NPROC=2`` saw a
 load average of 20 to 50. The run with ``NPROC=8`` started at a load average of 8 from other jobs,

@@ -620,12 +620,11 @@ covergroups were hit. Of the CI list, only ``swap_rejected`` reaches the bin ``f
 once for ``axil_handshake``. ``kw_mux`` has branch points only, because its logic is continuous
 assignments.
 
-The last ``make coverage NPROC=3`` of the whole list ran the 51 tests of the list before
-``swap_drain`` and ``live_edges`` were added (build 220 s, tests 525 s, 12.5 minutes in all, on a
-machine shared with a layout). Every test passed, the figures were those of the CI run above
-(715 of 715 lines, 529 of 529 branches, 120 of 120 bins), and the 11 tests of the CI list reached
-all 949 points that the whole list reached. ``swap_rejected`` was added to the CI list by hand.
-``swap_drain`` and ``live_edges`` have not been run with coverage.
+The last ``make coverage NPROC=3`` of the whole list ran all 53 tests on 3 cores of a machine
+shared with a CI run (tests 399 s, 10.7 minutes in all). Every test passed, the figures were those
+of the CI run above (715 of 715 lines, 529 of 529 branches, 120 of 120 bins), and the 11 tests of
+the CI list reached all 949 points that the whole list reached. ``swap_rejected`` was added to the
+CI list by hand.
 
 .. list-table:: ``make coverage-ci NPROC=2`` at ``KW_CFG_SMALL``, this RTL and testbench
    :header-rows: 1

@@ -124,10 +124,9 @@ Notes on the figures:
 - Retracts. Every record, retracts included, is compared edge for edge with the model, which
   places each retract at E + 4.
 - Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 62 points excluded
-  (each with a reason) and all 120 bins of the 17 covergroups hit. The last whole-list
-  `make coverage` ran the 51 tests of the list before `swap_drain` and `live_edges` were added.
-  All passed with the same figures, and the CI list reached all 949 points that the whole list
-  reached.
+  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage` of the whole
+  list (53 tests) passed every test with the same figures, and the CI list reached all 949 points
+  that the whole list reached.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, but
   `messages` also assumes a trigger end of at most byte 262 (see Known issues).
 - Gate level. The netlist, the records compared and the reset check are described in
@@ -188,7 +187,7 @@ with global route parasitics after that check.
 | Item | Reason |
 |---|---|
 | `make pnr` not clean | `kw_state` has no passing layout, so `make pnr` without `UNIT=` fails. Its detailed route stopped with 18 unroutable nets next to the pins of one column of RAM tiles with 20 um channels, and with 19 with 10 um channels. Its tile origins are rounded to the placement rows only, so every tile pin lies off the M4 tracks. Snapping the tiles to the track grid has not been tried (see [doc/implementation.rst](doc/implementation.rst)). |
-| Figures from earlier testbenches | `make targets` ran before the seven newest tests were added, and the last whole-list `make coverage` before `swap_drain` and `live_edges`. `make gls` ran `random` seed 1 with an earlier feed, and has not been repeated. |
+| Figures from earlier testbenches | `make targets` ran before the seven newest tests were added. `make gls` ran `random` seed 1 with an earlier feed, and has not been repeated. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
 | CI time | The 2-core figure comes from an earlier commit with fewer tests, on which the run failed at a mutant, so this commit has no 2-core measure (see the notes under Results). |
 | Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |

@@ -93,9 +93,7 @@ Known issues).
 
 The test figures come from the `make test` step of `.ci/run` on a clean clone of this RTL and
 testbench. That step built the testbench at the shipped size and passed every unit testbench and
-all 53 top-level tests of the list (57 in all). `make targets` ran on this RTL with the testbench
-as it was before the tests `frame_limits`, `fcs_back_to_back`, `lane_pressure`,
-`state_forwarding`, `swap_rejected`, `swap_drain` and `live_edges` were added.
+all 53 top-level tests of the list (57 in all). `make targets` ran on the same RTL and testbench.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
@@ -116,9 +114,9 @@ Notes on the figures:
 - Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2.
   `latency_soak` gave 16,940 records of 20,003 messages in `make test` and 169,174 records of
   200,004 messages in its one run in `make targets`, and the other messages were counted drops.
-- Swaps. The 1,000 swaps load a fresh model every 50th swap, and took 1,441 s in `make targets`.
+- Swaps. The 1,000 swaps load a fresh model every 50th swap, and took 1,276 s in `make targets`.
   In both swap runs every message kept its context.
-- Targets. `make targets` passed all five runs in 44.8 minutes with 3 jobs: `latency_soak`,
+- Targets. `make targets NPROC=3` passed all five runs on 3 cores: `latency_soak`,
   `rate` (72,728 records), `swap_under_load` (993,408 records), `retract` (529 records of 548
   messages) and `random` seed 4 (763 records of 914 messages), each at L = 10 and spread 0.
 - Retracts. Every record, retracts included, is compared edge for edge with the model, which
@@ -187,7 +185,7 @@ with global route parasitics after that check.
 | Item | Reason |
 |---|---|
 | `make pnr` not clean | `kw_state` has no passing layout, so `make pnr` without `UNIT=` fails. Its detailed route stopped with 18 unroutable nets next to the pins of one column of RAM tiles with 20 um channels, and with 19 with 10 um channels. Its tile origins are rounded to the placement rows only, so every tile pin lies off the M4 tracks. Snapping the tiles to the track grid has not been tried (see [doc/implementation.rst](doc/implementation.rst)). |
-| Figures from earlier testbenches | `make targets` ran before the seven newest tests were added. `make gls` ran `random` seed 1 with an earlier feed, and has not been repeated. |
+| Gate-level run from an earlier testbench | `make gls` ran `random` seed 1 with an earlier feed of `random`, and has not been repeated on this testbench. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
 | CI time | The 2-core figure comes from an earlier commit with fewer tests, on which the run failed at a mutant, so this commit has no 2-core measure (see the notes under Results). |
 | Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |

@@ -113,7 +113,7 @@ Notes on the figures:
 
 - Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2.
   `latency_soak` gave 16,940 records of 20,003 messages in `make test` and 169,174 records of
-  200,004 messages in its one run in `make targets`, and the other messages were counted drops.
+  200,004 messages in `make targets`, and the other messages were counted drops.
 - Swaps. The 1,000 swaps load a fresh model every 50th swap, and took 1,276 s in `make targets`.
   In both swap runs every message kept its context.
 - Targets. `make targets NPROC=3` passed all five runs on 3 cores: `latency_soak`,

@@ -107,7 +107,7 @@ all 53 top-level tests of the list (57 in all). `make targets` ran on the same R
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 79 of 79 properties by k-induction, 13 of 13 cover points |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass, and all 14 control outputs are known through reset |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 28 killed, 2 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,460 s (24.3 minutes) on 8 cores. Not measured on 2 cores for this commit |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,460 s (24.3 minutes) on 8 cores, 3,522 s (58.7 minutes) on 2 |
 
 Notes on the figures:
 
@@ -139,9 +139,9 @@ Notes on the figures:
 - CI time. The `.ci/run` of this RTL and testbench passed every step in 1,460 s on the 8-core
   machine, which for its first 10 minutes also ran a 3-job `make coverage` and the sign-off of a
   layout. Elab took 60 s, the full-size testbench build 458 s, the proofs 40 s, the coverage build
-  131 s and its tests 47 s, and the mutants 321 s, with a peak of 1.4 GB in one process. The last
-  run on 2 cores (`taskset -c 0,1`) took 4,774 s (79.6 minutes) on an earlier commit and failed at
-  mutant row 31, which then survived its test.
+  131 s and its tests 47 s, and the mutants 321 s, with a peak of 1.4 GB in one process. On 2 cores
+  (`taskset -c 0,1`, with `make targets` and `make coverage` on the other six) every step passed
+  in 3,522 s. The testbench build took 1,074 s there, the proofs 61 s and the mutants 833 s.
 
 ### Synthesis
 
@@ -187,7 +187,6 @@ with global route parasitics after that check.
 | `make pnr` not clean | `kw_state` has no passing layout, so `make pnr` without `UNIT=` fails. Its detailed route stopped with 18 unroutable nets next to the pins of one column of RAM tiles with 20 um channels, and with 19 with 10 um channels. Its tile origins are rounded to the placement rows only, so every tile pin lies off the M4 tracks. Snapping the tiles to the track grid has not been tried (see [doc/implementation.rst](doc/implementation.rst)). |
 | Gate-level run from an earlier testbench | `make gls` ran `random` seed 1 with an earlier feed of `random`, and has not been repeated on this testbench. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| CI time | The 2-core figure comes from an earlier commit with fewer tests, on which the run failed at a mutant, so this commit has no 2-core measure (see the notes under Results). |
 | Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
 | Thin hold margins after layout | Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin, and `kw_extract` needs 25 ps more on its output ports. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps), and a hold uncertainty of its own has not been tried. |

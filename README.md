@@ -197,5 +197,7 @@ with global route parasitics after that check.
 | Coverage measure | Line points cover procedural blocks only, so continuous assignments are not in the line figure, and toggle, expression and FSM coverage are not measured. Tree and comparator instances beyond those of `KW_CFG_SMALL` are not measured. |
 | Sell threshold at the highest score | A score at the highest value meets every buy threshold, so buy wins and a sell threshold there never changes an action. A fault in the sell half of the folded threshold compare of `kw_tree` for that case alone is found only by its assertion. |
 | Trigger end of an unwritten descriptor | The proof `messages` assumes a trigger end of at most byte 262, which every shadow write keeps but a descriptor not written since power-up could exceed (see Proofs in [doc/testplan.rst](doc/testplan.rst)). The loading sequence of [doc/interface.rst](doc/interface.rst) writes every shadow word before `CTX_ARM`, which rules this out, and `a_finish_written` checks it in simulation. |
+| Flip window of `swap_drain` | `swap_drain` stalls `rready` at random, which widens the window in which each flip is known to lie to 14 to 60 edges. So only 1 of its 16 swaps shows the old context's last message ending after the flip, although the lower bound of `SWAPPED` is checked on all 16. |
+| Counts in the target logs | The target tests print messages and records checked, but no count of retracts, of messages without a record or of contexts. Those are checked only through the comparison of every record with the model. |
 | Context selects listed by hand | The proofs reach the context select of each unit through a list read from the RTL, which no tool checks, so a new select is missed until it is added to the list and the harness. |
 | Slew and capacitance at sign-off | `make pnr` prints slew and capacitance violations without failing on them, as the layout requirement states. Every unit that passes has none, and `kw_state` had 6 pins over the slew limit at global route. |

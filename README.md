@@ -107,7 +107,7 @@ all 53 top-level tests of the list (57 in all). `make targets` ran on the same R
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 79 of 79 properties by k-induction, 13 of 13 cover points |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass, and all 14 control outputs are known through reset |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 28 killed, 2 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,460 s (24.3 minutes) on 8 cores, 3,522 s (58.7 minutes) on 2 |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,325 s (22.1 minutes) on 8 cores, 3,522 s (58.7 minutes) on 2 |
 
 Notes on the figures:
 
@@ -136,10 +136,10 @@ Notes on the figures:
   and on their own copies both tests also fail on a record that differs from the model with
   `+NO_RTL_ASSERT` (`make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`, and the tests run by
   hand on the copies).
-- CI time. The `.ci/run` of this RTL and testbench passed every step in 1,460 s on the 8-core
-  machine, which for its first 10 minutes also ran a 3-job `make coverage` and the sign-off of a
-  layout. Elab took 60 s, the full-size testbench build 458 s, the proofs 40 s, the coverage build
-  131 s and its tests 47 s, and the mutants 321 s, with a peak of 1.4 GB in one process. On 2 cores
+- CI time. The `.ci/run` of this RTL and testbench passed every step in 1,325 s on an otherwise
+  idle 8-core machine. The full-size testbench build took 302 s, the proofs 59 s, the coverage
+  build 131 s and its tests 47 s, and the mutants 343 s, with a peak of 1.4 GB in one process. An
+  earlier run of the same code beside a 3-job `make coverage` and a layout sign-off took 1,460 s. On 2 cores
   (`taskset -c 0,1`, with `make targets` and `make coverage` on the other six) every step passed
   in 3,522 s. The testbench build took 1,074 s there, the proofs 61 s and the mutants 833 s.
 

@@ -22,6 +22,9 @@ package kw_pkg;
     int unsigned filters;
     int unsigned latency;
     int unsigned log_depth;
+    // Comparators and CAM entries served by one register copy of a broadcast
+    int unsigned comparator_group;
+    int unsigned instrument_group;
   } kw_cfg_t;
 
   // Shipped build
@@ -40,7 +43,9 @@ package kw_pkg;
       messages: 8,
       filters: 16,
       latency: 10,
-      log_depth: 16
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64
   };
 
   // Layout build for make pnr
@@ -59,7 +64,9 @@ package kw_pkg;
       messages: 8,
       filters: 16,
       latency: 10,
-      log_depth: 16
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64
   };
 
   // Reduced layout build for make pnr of the units that pass 40,000 cells at KW_CFG_PNR
@@ -79,7 +86,9 @@ package kw_pkg;
       messages: 8,
       filters: 16,
       latency: 10,
-      log_depth: 16
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64
   };
 
   // Reduced build for coverage and mutant runs
@@ -98,7 +107,9 @@ package kw_pkg;
       messages: 8,
       filters: 16,
       latency: 10,
-      log_depth: 16
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64
   };
 
   // Proof build
@@ -117,7 +128,9 @@ package kw_pkg;
       messages: 8,
       filters: 1,
       latency: 10,
-      log_depth: 2
+      log_depth: 2,
+      comparator_group: 16,
+      instrument_group: 4
   };
 
   // Fixed widths of the port protocol and record
@@ -143,6 +156,10 @@ package kw_pkg;
   localparam int unsigned AxilAddrWidth = 18;
   localparam int unsigned AxilDataWidth = 32;
   localparam int unsigned CounterWidth = 64;
+
+  // Cycles from a readback request of kw_ctx to the answer of a unit that reads through register
+  // copies (kw_binner, kw_node and kw_tree). The other units see the request two cycles later.
+  localparam int unsigned ReadbackLatency = 3;
 
   // Context image, in 32-bit words
   localparam int unsigned ImageAddrWidth = 13;

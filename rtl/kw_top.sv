@@ -66,57 +66,62 @@ module kw_top
   );
 
   // Configuration and control nets
-  gcfg_t        global_config;
-  gcfg_t        frame_config;
-  ctxs_t        context_state;
-  acc_t         accept;
-  ret_t         retire;
-  regq_t        context_request;
-  regd_t        context_response;
-  shw_t         shadow_write;
-  rbq_t         readback_request;
-  rbd_t         readback_extract;
-  rbd_t         readback_state;
-  rbd_t         readback_feature;
-  rbd_t         readback_binner;
-  rbd_t         readback_node;
-  rbd_t         readback_tree;
-  commit_t      cam_commit;
-  camq_t        cam_query;
-  camd_t        cam_data;
-  actw_t        act_write;
-  actq_t        act_query;
-  actd_t        act_data;
+  gcfg_t           global_config;
+  gcfg_t           frame_config;
+  ctxs_t           context_state;
+  acc_t            accept;
+  ret_t            retire;
+  regq_t           context_request;
+  regd_t           context_response;
+  shw_t            shadow_write;
+  rbq_t            readback_request;
+  rbq_t            readback_late;
+  rbd_t            readback_extract;
+  rbd_t            readback_state;
+  rbd_t            readback_feature;
+  rbd_t            readback_binner;
+  rbd_t            readback_node;
+  rbd_t            readback_tree;
+  commit_t         cam_commit;
+  commit_copies_t  cam_commit_copies;
+  camq_t           cam_query;
+  camd_t           cam_data;
+  actw_t           act_write;
+  actq_t           act_query;
+  actd_t           act_data;
 
   // Datapath nets
-  beat_t        payload_beat;
-  beat_end_t    payload_end;
-  frame_t       frame_status;
-  split_t       message_map;
-  slot_t        slot_extract;
-  slot_t        slot_instcam;
-  slot_t        slot_state;
-  slot_t        slot_feature;
-  slot_t        slot_binner;
-  slot_t        slot_tree;
-  keyq_t        key_request;
-  lsel_bus_t    lane_select;
-  field_bus_t   field_lanes;
-  camrd_t       state_read;
-  words_t       state_words;
-  fmap_t        feature_map;
-  flane_bus_t   feature_lanes;
-  fbin_bus_t    feature_bins;
-  dirs_t        node_directions;
-  score_t       score;
+  beat_t           payload_beat;
+  beat_end_t       payload_end;
+  frame_t          frame_status;
+  split_t          message_map;
+  slot_t           slot_extract;
+  slot_t           slot_instcam;
+  slot_t           slot_state;
+  slot_t           slot_feature;
+  slot_t           slot_binner;
+  slot_t           slot_tree;
+  keyq_copies_t    key_request;
+  lsel_bus_t       lane_select;
+  field_bus_t      field_lanes;
+  camrd_t          state_read;
+  words_t          state_words;
+  fmap_copies_t    feature_map;
+  context_copies_t map_context;
+  flane_copies_t   feature_lanes;
+  context_copies_t lane_context;
+  tslot_bus_t      tree_slot;
+  fbin_copies_t    feature_bins;
+  dirs_t           node_directions;
+  score_t          score;
 
   // Counter events
-  cnt_ingress_t count_ingress;
-  cnt_split_t   count_split;
-  cnt_extract_t count_extract;
-  cnt_feature_t count_feature;
-  cnt_align_t   count_align;
-  cnt_ctx_t     count_ctx;
+  cnt_ingress_t    count_ingress;
+  cnt_split_t      count_split;
+  cnt_extract_t    count_extract;
+  cnt_feature_t    count_feature;
+  cnt_align_t      count_align;
+  cnt_ctx_t        count_ctx;
 
   kw_ingress #(
       .CFG          (CFG),
@@ -170,6 +175,7 @@ module kw_top
       .ctxs_t       (ctxs_t),
       .slot_t       (slot_t),
       .keyq_t       (keyq_t),
+      .keyq_copies_t(keyq_copies_t),
       .lsel_bus_t   (lsel_bus_t),
       .field_bus_t  (field_bus_t),
       .shw_t        (shw_t),
@@ -183,7 +189,7 @@ module kw_top
       .split_i   (message_map),
       .ctx_i     (context_state),
       .shadow_i  (shadow_write),
-      .readback_i(readback_request),
+      .readback_i(readback_late),
       .readback_o(readback_extract),
       .slot_o    (slot_extract),
       .key_o     (key_request),
@@ -193,19 +199,21 @@ module kw_top
   );
 
   kw_instcam #(
-      .CFG     (CFG),
-      .slot_t  (slot_t),
-      .keyq_t  (keyq_t),
-      .camrd_t (camrd_t),
-      .commit_t(commit_t),
-      .camq_t  (camq_t),
-      .camd_t  (camd_t)
+      .CFG            (CFG),
+      .slot_t         (slot_t),
+      .keyq_t         (keyq_t),
+      .keyq_copies_t  (keyq_copies_t),
+      .camrd_t        (camrd_t),
+      .commit_t       (commit_t),
+      .commit_copies_t(commit_copies_t),
+      .camq_t         (camq_t),
+      .camd_t         (camd_t)
   ) u_instcam (
       .clk       (clk),
       .rst_n     (reset_n),
       .slot_i    (slot_extract),
       .key_i     (key_request),
-      .commit_i  (cam_commit),
+      .commit_i  (cam_commit_copies),
       .query_i   (cam_query),
       .data_o    (cam_data),
       .ram_read_o(state_read),
@@ -236,76 +244,91 @@ module kw_top
       .act_query_i(act_query),
       .act_data_o (act_data),
       .shadow_i   (shadow_write),
-      .readback_i (readback_request),
+      .readback_i (readback_late),
       .readback_o (readback_state),
       .slot_o     (slot_state),
       .words_o    (state_words)
   );
 
   kw_feature #(
-      .CFG          (CFG),
-      .slot_t       (slot_t),
-      .lsel_bus_t   (lsel_bus_t),
-      .field_bus_t  (field_bus_t),
-      .words_t      (words_t),
-      .fmap_t       (fmap_t),
-      .flane_bus_t  (flane_bus_t),
-      .shw_t        (shw_t),
-      .rbq_t        (rbq_t),
-      .rbd_t        (rbd_t),
-      .cnt_feature_t(cnt_feature_t)
+      .CFG             (CFG),
+      .slot_t          (slot_t),
+      .lsel_bus_t      (lsel_bus_t),
+      .field_bus_t     (field_bus_t),
+      .words_t         (words_t),
+      .fmap_t          (fmap_t),
+      .flane_bus_t     (flane_bus_t),
+      .fmap_copies_t   (fmap_copies_t),
+      .flane_copies_t  (flane_copies_t),
+      .context_copies_t(context_copies_t),
+      .shw_t           (shw_t),
+      .rbq_t           (rbq_t),
+      .rbd_t           (rbd_t),
+      .cnt_feature_t   (cnt_feature_t)
   ) u_feature (
-      .clk         (clk),
-      .rst_n       (reset_n),
-      .slot_early_i(slot_extract),
-      .select_i    (lane_select),
-      .field_i     (field_lanes),
-      .slot_i      (slot_state),
-      .words_i     (state_words),
-      .shadow_i    (shadow_write),
-      .readback_i  (readback_request),
-      .readback_o  (readback_feature),
-      .map_o       (feature_map),
-      .lane_o      (feature_lanes),
-      .slot_o      (slot_feature),
-      .count_o     (count_feature)
+      .clk           (clk),
+      .rst_n         (reset_n),
+      .slot_early_i  (slot_extract),
+      .select_i      (lane_select),
+      .field_i       (field_lanes),
+      .slot_i        (slot_state),
+      .words_i       (state_words),
+      .shadow_i      (shadow_write),
+      .readback_i    (readback_late),
+      .readback_o    (readback_feature),
+      .map_o         (feature_map),
+      .map_context_o (map_context),
+      .lane_o        (feature_lanes),
+      .lane_context_o(lane_context),
+      .slot_o        (slot_feature),
+      .count_o       (count_feature)
   );
 
   kw_binner #(
-      .CFG        (CFG),
-      .slot_t     (slot_t),
-      .fmap_t     (fmap_t),
-      .flane_bus_t(flane_bus_t),
-      .fbin_bus_t (fbin_bus_t),
-      .shw_t      (shw_t),
-      .rbq_t      (rbq_t),
-      .rbd_t      (rbd_t)
+      .CFG             (CFG),
+      .slot_t          (slot_t),
+      .fmap_t          (fmap_t),
+      .flane_bus_t     (flane_bus_t),
+      .fbin_bus_t      (fbin_bus_t),
+      .fmap_copies_t   (fmap_copies_t),
+      .flane_copies_t  (flane_copies_t),
+      .context_copies_t(context_copies_t),
+      .tslot_t         (tslot_t),
+      .tslot_bus_t     (tslot_bus_t),
+      .fbin_copies_t   (fbin_copies_t),
+      .shw_t           (shw_t),
+      .rbq_t           (rbq_t),
+      .rbd_t           (rbd_t)
   ) u_binner (
-      .clk       (clk),
-      .rst_n     (reset_n),
-      .slot_map_i(slot_state),
-      .map_i     (feature_map),
-      .slot_i    (slot_feature),
-      .lane_i    (feature_lanes),
-      .shadow_i  (shadow_write),
-      .readback_i(readback_request),
-      .readback_o(readback_binner),
-      .slot_o    (slot_binner),
-      .bin_o     (feature_bins)
+      .clk           (clk),
+      .rst_n         (reset_n),
+      .map_i         (feature_map),
+      .map_context_i (map_context),
+      .slot_i        (slot_feature),
+      .lane_i        (feature_lanes),
+      .lane_context_i(lane_context),
+      .shadow_i      (shadow_write),
+      .readback_i    (readback_request),
+      .readback_o    (readback_binner),
+      .slot_o        (slot_binner),
+      .tree_slot_o   (tree_slot),
+      .bin_o         (feature_bins)
   );
 
   kw_node #(
-      .CFG       (CFG),
-      .slot_t    (slot_t),
-      .fbin_bus_t(fbin_bus_t),
-      .dirs_t    (dirs_t),
-      .shw_t     (shw_t),
-      .rbq_t     (rbq_t),
-      .rbd_t     (rbd_t)
+      .CFG          (CFG),
+      .tslot_t      (tslot_t),
+      .tslot_bus_t  (tslot_bus_t),
+      .fbin_bus_t   (fbin_bus_t),
+      .fbin_copies_t(fbin_copies_t),
+      .dirs_t       (dirs_t),
+      .shw_t        (shw_t),
+      .rbq_t        (rbq_t),
+      .rbd_t        (rbd_t)
   ) u_node (
       .clk       (clk),
       .rst_n     (reset_n),
-      .slot_i    (slot_binner),
+      .slot_i    (tree_slot),
       .bin_i     (feature_bins),
       .shadow_i  (shadow_write),
       .readback_i(readback_request),
@@ -314,23 +337,25 @@ module kw_top
   );
 
   kw_tree #(
-      .CFG    (CFG),
-      .slot_t (slot_t),
-      .dirs_t (dirs_t),
-      .score_t(score_t),
-      .shw_t  (shw_t),
-      .rbq_t  (rbq_t),
-      .rbd_t  (rbd_t)
+      .CFG        (CFG),
+      .slot_t     (slot_t),
+      .tslot_bus_t(tslot_bus_t),
+      .dirs_t     (dirs_t),
+      .score_t    (score_t),
+      .shw_t      (shw_t),
+      .rbq_t      (rbq_t),
+      .rbd_t      (rbd_t)
   ) u_tree (
-      .clk       (clk),
-      .rst_n     (reset_n),
-      .slot_i    (slot_binner),
-      .dirs_i    (node_directions),
-      .shadow_i  (shadow_write),
-      .readback_i(readback_request),
-      .readback_o(readback_tree),
-      .slot_o    (slot_tree),
-      .score_o   (score)
+      .clk        (clk),
+      .rst_n      (reset_n),
+      .slot_i     (slot_binner),
+      .tree_slot_i(tree_slot),
+      .dirs_i     (node_directions),
+      .shadow_i   (shadow_write),
+      .readback_i (readback_request),
+      .readback_o (readback_tree),
+      .slot_o     (slot_tree),
+      .score_o    (score)
   );
 
   kw_align #(
@@ -376,6 +401,7 @@ module kw_top
       .reg_o             (context_response),
       .shadow_o          (shadow_write),
       .readback_o        (readback_request),
+      .readback_late_o   (readback_late),
       .readback_extract_i(readback_extract),
       .readback_state_i  (readback_state),
       .readback_feature_i(readback_feature),
@@ -389,22 +415,23 @@ module kw_top
   );
 
   kw_csr #(
-      .CFG          (CFG),
-      .gcfg_t       (gcfg_t),
-      .regq_t       (regq_t),
-      .regd_t       (regd_t),
-      .commit_t     (commit_t),
-      .camq_t       (camq_t),
-      .camd_t       (camd_t),
-      .actw_t       (actw_t),
-      .actq_t       (actq_t),
-      .actd_t       (actd_t),
-      .cnt_ingress_t(cnt_ingress_t),
-      .cnt_split_t  (cnt_split_t),
-      .cnt_extract_t(cnt_extract_t),
-      .cnt_feature_t(cnt_feature_t),
-      .cnt_align_t  (cnt_align_t),
-      .cnt_ctx_t    (cnt_ctx_t)
+      .CFG            (CFG),
+      .gcfg_t         (gcfg_t),
+      .regq_t         (regq_t),
+      .regd_t         (regd_t),
+      .commit_t       (commit_t),
+      .commit_copies_t(commit_copies_t),
+      .camq_t         (camq_t),
+      .camd_t         (camd_t),
+      .actw_t         (actw_t),
+      .actq_t         (actq_t),
+      .actd_t         (actd_t),
+      .cnt_ingress_t  (cnt_ingress_t),
+      .cnt_split_t    (cnt_split_t),
+      .cnt_extract_t  (cnt_extract_t),
+      .cnt_feature_t  (cnt_feature_t),
+      .cnt_align_t    (cnt_align_t),
+      .cnt_ctx_t      (cnt_ctx_t)
   ) u_csr (
       .clk            (clk),
       .rst_n          (reset_n),
@@ -431,6 +458,7 @@ module kw_top
       .ctx_reg_o      (context_request),
       .ctx_reg_i      (context_response),
       .commit_o       (cam_commit),
+      .cam_commit_o   (cam_commit_copies),
       .cam_query_o    (cam_query),
       .cam_data_i     (cam_data),
       .act_write_o    (act_write),

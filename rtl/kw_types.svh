@@ -63,6 +63,9 @@ typedef struct packed {
   logic [kw_pkg::KeyWidth-1:0] key;
 } keyq_t;
 
+// One key copy per group of CAM entries
+typedef keyq_t [InstrumentCopies-1:0] keyq_copies_t;
+
 // State RAM read, kw_instcam to kw_state (combinational)
 typedef struct packed {
   logic                      valid;
@@ -96,6 +99,9 @@ typedef struct packed {
   logic                          key_valid;
   logic                          clear_state;
 } commit_t;
+
+// One commit copy per group of CAM entries
+typedef commit_t [InstrumentCopies-1:0] commit_copies_t;
 
 typedef struct packed {
   logic                      valid;
@@ -142,6 +148,11 @@ typedef struct packed {
 
 typedef flane_t [SlotFeatureLanes-1:0] flane_bus_t;
 
+// One copy of the map, the lanes and their slot's context per comparator group
+typedef fmap_t [ComparatorCopies-1:0] fmap_copies_t;
+typedef flane_bus_t [ComparatorCopies-1:0] flane_copies_t;
+typedef logic [ComparatorCopies-1:0] context_copies_t;
+
 // Bins per feature, kw_binner to kw_node
 typedef struct packed {
   logic                        present;
@@ -149,6 +160,18 @@ typedef struct packed {
 } fbin_t;
 
 typedef fbin_t [CFG.features-1:0] fbin_bus_t;
+
+// One copy of the bins and of the slot fields that kw_node and kw_tree read, per tree, at E6
+typedef fbin_bus_t [CFG.trees-1:0] fbin_copies_t;
+
+typedef struct packed {
+  logic valid;
+  logic first;
+  logic parity;
+  logic context_id;
+} tslot_t;
+
+typedef tslot_t [CFG.trees-1:0] tslot_bus_t;
 
 // Node directions of one bank, kw_node to kw_tree (combinational), 1 is right
 typedef logic [CFG.trees-1:0][NodesPerTree-1:0] dirs_t;

@@ -19,4 +19,8 @@ localparam int unsigned FeatureLaneIndexWidth = kw_pkg::kw_idx_w(SlotFeatureLane
 localparam int unsigned NodesPerTree = kw_pkg::kw_nodes(CFG.depth);
 localparam int unsigned LeavesPerTree = 1 << CFG.depth;
 localparam int unsigned LeafIndexWidth = CFG.depth;
+localparam int unsigned ComparatorCopies =
+    (CFG.comparators + CFG.comparator_group - 1) / CFG.comparator_group;
+localparam int unsigned InstrumentCopies =
+    (CFG.instruments + CFG.instrument_group - 1) / CFG.instrument_group;
 /* verilator lint_on UNUSEDPARAM */

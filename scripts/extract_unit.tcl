@@ -109,6 +109,16 @@ bmuxmap
 demuxmap
 opt_clean
 
+# Keep the register copies
+# A variable marked (* keep *) in the RTL is a register copy of a broadcast. Synthesis merges flops
+# that share their inputs, so the flops that drive such a variable get the keep attribute, and the
+# netlist is written with its attributes.
+set copies [selected {a:keep %x:+[Q] t:$*dff* %i}]
+if {[llength $copies]} {
+  setattr -set keep 1 a:keep %x:+\[Q\] t:\$*dff* %i
+}
+puts "extract: [llength $copies] flop cells kept as register copies"
+
 # Count what the flow must find again: flop bits, RAM tiles and memories. A memory is written as an
 # array, which the flow maps to flops up to SYNTH_MEMORY_MAX_BITS and refuses beyond. Every kept
 # block still has one instance here.
@@ -157,5 +167,27 @@ if {[llength $blocks]} {
   puts "extract: [llength $blocks] kept blocks, $merged merged into an identical one"
 }
 
-write_verilog -noattr $output
+# Write the keep attributes alone, so that the flow reads the same logic as without attributes
+foreach attribute {src hdlname full_case parallel_case unused_bits} {
+  setattr -unset $attribute
+}
+foreach attribute {src top keep_hierarchy} {
+  setattr -mod -unset $attribute
+}
+write_verilog $output
+set fp [open $output]
+set netlist [read $fp]
+close $fp
+
+# Restore the comment form of parallel_case that the writer uses without attributes
+set netlist [regsub -all {\(\* parallel_case \*\)\n\s*(casez? \([^)]*\))} $netlist \
+  {\1 // synopsys parallel_case}]
+set fp [open $output w]
+puts -nonewline $fp $netlist
+close $fp
+set others [regexp -all -inline {\(\*\s*(?!keep\s*=)[^*]*\*\)} $netlist]
+if {[llength $others]} {
+  puts "extract: attributes other than keep in the netlist: [lsort -unique $others]"
+  exit 1
+}
 puts "extract: $unit written to $output"

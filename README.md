@@ -174,11 +174,11 @@ and their reasons, area, run time, memory and the history of each unit are in
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | +253.1 | +754.8 | +48.0 | +5.1 | 0 | pass |
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 41,450 | +441.3 | +1,334.6 | +52.9 | +2.7 | 0 | pass |
 | `kw_state` | `KW_CFG_PNR` | 49,518 at global route | +186.7 at global route | not reported | not reported | +7.7 at global route | detailed route stopped, 18 nets unroutable | miss |
+| `kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | +171.0 | +664.1 | +49.7 | +5.9 | 0 | pass |
 
 The `kw_state` row comes from its fifth attempt, which stopped in detailed routing. Its cells are
 counted before the hold check after global route, and its slacks are the worst of both corners
 with global route parasitics after that check.
-| `kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | +171.0 | +664.1 | +49.7 | +5.9 | 0 | pass |
 
 ## Known issues
 

@@ -185,7 +185,7 @@ set netlist [regsub -all {\(\* parallel_case \*\)\n\s*(casez? \([^)]*\))} $netli
 set fp [open $output w]
 puts -nonewline $fp $netlist
 close $fp
-set others [regexp -all -inline {\(\*\s*(?!keep\s*=)[^*]*\*\)} $netlist]
+set others [regexp -all -inline {\(\*(?!\s*keep\s*=)[^*]*\*\)} $netlist]
 if {[llength $others]} {
   puts "extract: attributes other than keep in the netlist: [lsort -unique $others]"
   exit 1

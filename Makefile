@@ -81,6 +81,7 @@ help:
 	@echo "make synth               ASAP7 synthesis of every unit at full size, stage timing table"
 	@echo "make synth-unit UNIT=u   the same for one unit"
 	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
+	@echo "make fanout              largest fan-out of each unit at the shipped and layout builds (not in CI)"
 	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): tests in Verilator, reset from X in Icarus"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
@@ -217,6 +218,26 @@ pnr:
 			failed="$$failed $$unit"; \
 	done; \
 	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi
+
+# Fan-out of every unit at the shipped build, from make synth-unit, against its layout build. A
+# layout build whose figures are missing or come from other sources is synthesized first. The
+# target fails on missing figures and on a driver that drives more loads at the shipped build than
+# its signal does at the layout build.
+layout_build = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),KW_CFG_PNR_REDUCED,KW_CFG_PNR)
+FANOUT_UNITS := $(foreach unit,$(KW_UNITS),$(unit):$(call layout_build,$(unit)))
+
+.PHONY: fanout
+fanout:
+	@failed=""; \
+	for item in $(FANOUT_UNITS); do \
+		unit=$${item%%:*}; build=$${item#*:}; \
+		$(PYTHON) scripts/fanout_table.py check $(PNR_DIR)/$$unit $$unit $$build || \
+			(ulimit -v $(SYNTH_MEMORY_KB); scripts/orfs.sh synth $$unit $$build $(PNR_DIR)/$$unit) || \
+			failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) scripts/fanout_table.py table --syn-dir $(SYN_DIR) --layout-dir $(PNR_DIR) \
+		--out $(SYN_DIR)/fanout.md $(FANOUT_UNITS) || failed="$$failed table"; \
+	if [[ -n $$failed ]]; then echo "fanout: FAILED:$$failed"; exit 1; fi
 
 # Gate-level check of the whole block at a reduced build. GLS_TESTS lists the top-level tests to
 # run on the netlist as name:seed.

@@ -18,6 +18,12 @@ say() {
   echo "$mode: [$(($(date +%s) - start)) s] $*"
 }
 
+# Fingerprint of the sources of the unit, kept with its fan-out figures
+rtl_hash=$(python3 scripts/fanout_table.py hash "$design") || {
+  say "FAILED to fingerprint the sources of $design"
+  exit 1
+}
+
 # Sources: the RTL for kw_top, the elaborated instance for a unit
 if [[ $design == kw_top ]]; then
   sources=$(grep -v -e '^\s*+' -e '^\s*#' "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
@@ -84,8 +90,10 @@ if ((hierarchical)); then
 fi
 
 # Time it at the slow corner
-KW_UNIT=$design KW_NETLIST=$netlist KW_ROOT=$root FLOW_HOME=$flow_home KW_REPORT="$work/timing.rpt" \
-  KW_STAGES="$work/stages.txt" sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1 ||
+rm -f "$work/fanout.txt"
+KW_UNIT=$design KW_BUILD=$build KW_RTL_HASH=$rtl_hash KW_NETLIST=$netlist KW_ROOT=$root \
+  FLOW_HOME=$flow_home KW_REPORT="$work/timing.rpt" KW_STAGES="$work/stages.txt" \
+  KW_FANOUT="$work/fanout.txt" sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1 ||
   sta_failed=1
 grep -E "^synth:" "$work/sta.log" | sed "s/^synth:/$mode:/" || true
 if [[ -n ${sta_failed:-} ]]; then

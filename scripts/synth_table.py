@@ -6,6 +6,7 @@ import re
 import sys
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parent.parent
 PERIOD_PS = 2780
 EDGES = [f"E{n}" for n in range(11)]
 CROSSINGS = ["ingress_to_msgsplit", "cam_to_state_ram", "node_to_tree", "tree_to_align"]
@@ -71,17 +72,49 @@ def unit_figures(unit_dir, unit):
     }
 
 
-# Read the groups that syn/sta.tcl wrote, one line each: group, pattern, slack and endpoint
-def unit_groups(unit_dir, unit):
+# Edges of each unit that must have a figure, from kw_stage_edges in syn/stages.tcl
+def stage_edges():
+    text = read(ROOT / "syn/stages.tcl")
+    block = re.search(r"^set kw_stage_edges \{\n(.*?)^\}", text, re.MULTILINE | re.DOTALL)
+    if not block:
+        fail("no kw_stage_edges in syn/stages.tcl")
+    edges = {}
+    for line in block.group(1).splitlines():
+        row = re.fullmatch(r"\s*(\w+) \{([E\d ]*)\}\s*", line)
+        if not row:
+            fail(f"unparsed line in kw_stage_edges of syn/stages.tcl: {line}")
+        edges[row.group(1)] = row.group(2).split()
+    return edges
+
+
+# Read the groups that syn/sta.tcl wrote, one line each: group, pattern, slack and endpoint. Each
+# group is announced by an expect line first, and a group without its figure fails the table, as
+# does an edge of the unit with no group.
+def unit_groups(unit_dir, unit, edges):
     groups = []
-    for line in read(unit_dir / "stages.txt").splitlines():
+    expected = []
+    path = unit_dir / "stages.txt"
+    for line in read(path).splitlines():
         fields = line.split()
-        if len(fields) == 3 and fields[0] == "all":
+        if len(fields) == 3 and fields[0] == "expect":
+            expected.append((fields[1], fields[2]))
+        elif len(fields) == 3 and fields[0] == "all":
             groups.append(("all", "", float(fields[1]), "", unit))
         elif len(fields) == 4 and (fields[0] in EDGES or fields[0] in CROSSINGS):
             groups.append((fields[0], fields[1], float(fields[2]), fields[3], unit))
         else:
-            fail(f"unparsed line in {unit_dir / 'stages.txt'}: {line}")
+            fail(f"unparsed line in {path}: {line}")
+    if not any(g[0] == "all" for g in groups):
+        fail(f"{path} is incomplete, the timing of {unit} stopped")
+    reported = {(g[0], g[1]) for g in groups}
+    for name, pattern in expected:
+        if (name, pattern) not in reported:
+            fail(f"group {name} {pattern} of {unit} has no figure")
+    if unit not in edges:
+        fail(f"{unit} is not listed in kw_stage_edges of syn/stages.tcl")
+    for edge in edges[unit]:
+        if not any(g[0] == edge for g in groups):
+            fail(f"edge {edge} of {unit} has no figure in {path}")
     return groups
 
 
@@ -94,10 +127,11 @@ def main():
 
     figures = {}
     groups = []
+    edges = stage_edges()
     for unit in args.units:
         unit_dir = args.syn_dir / unit
         figures[unit] = unit_figures(unit_dir, unit)
-        groups += unit_groups(unit_dir, unit)
+        groups += unit_groups(unit_dir, unit, edges)
 
     lines = ["| Unit | Cells | Flops | RAM tiles | Area (um2) | Worst slack (ps) | Yosys peak (GB) "
              "| Yosys time (s) | Yosys CPU (s) |",

@@ -14,8 +14,36 @@
 # take the name of the first carry-save row (csa_row), which they drive without logic. A port that
 # carries fields of two edges (split_o) is counted at the earlier one. kw_front is the three
 # front-end units synthesized together. Its registers are named by instance, except the output
-# registers of kw_extract, which take the names of the kw_top nets that they drive.
-set kw_stage_map {
+# registers of kw_extract, which take the names of the kw_top nets that they drive. A pattern may
+# list alternatives separated by |, for a register whose name differs between builds, and matches
+# the endpoints of all of them.
+
+# Edges at which each unit has stage registers or ports, one row per unit. Every one of them must
+# have a group in the map below and a figure in the unit's table.
+set kw_stage_edges {
+  kw_ingress {E0 E1}
+  kw_msgsplit {E1}
+  kw_extract {E1 E2 E3 E4}
+  kw_instcam {E3 E4}
+  kw_state {E3 E4 E5 E6 E7}
+  kw_feature {E3 E4 E5 E6}
+  kw_binner {E5 E6 E7}
+  kw_node {E7}
+  kw_tree {E7 E8 E9}
+  kw_align {E9 E10}
+  kw_ctx {}
+  kw_csr {}
+  kw_front {E0 E1 E2 E3 E4}
+}
+
+# E5 comparator lane selects of kw_binner
+# The lane select and presence registers of every comparator, inside the kept kw_binner_group rows.
+# Change this list when those registers are renamed.
+set kw_binner_lane_selects {g_row*.select_lane_q* g_row*.select_present_q*}
+
+# With one tree at the reduced layout build, the leaf registers of kw_tree feed no carry-save row
+# and keep their own name (leaf_q).
+set kw_stage_map [subst -nocommands -nobackslashes {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
                  address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
@@ -36,7 +64,7 @@ set kw_stage_map {
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
                update_carry_q*} {slot_o* words_o*}
   E5 kw_feature {*_e5* slot_o*} {}
-  E5 kw_binner {*select_present* map_present_q* *select_lane* g_feature*.lane*} {}
+  E5 kw_binner {$kw_binner_lane_selects map_present_q* g_feature*.lane*} {}
   E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
   E6 kw_feature {} {lane_o* slot_o*}
   E6 kw_binner {bin_present_q* g_feature*.bin* slot_o*} {}
@@ -44,7 +72,7 @@ set kw_stage_map {
                u_state_ram.*/waddr_in* u_state_ram.*/wen_in} {}
   E7 kw_binner {} {bin_o* slot_o*}
   E7 kw_node {*bank_even_q* *bank_odd_q*} {}
-  E7 kw_tree {csa_row* slot_leaf_q*} {}
+  E7 kw_tree {csa_row*|leaf_q* slot_leaf_q*} {}
   E8 kw_tree {*sum_q* *carry_q* buy_floor_q* sell_ceiling_q* slot_o*} {}
   E9 kw_tree {} {slot_o*}
   E9 kw_align {m_dec_valid* m_dec_data*} {}
@@ -57,7 +85,7 @@ set kw_stage_map {
   E2 kw_front {slot_extract* key_request* lane_select* u_extract.gather_q* count_extract*} {}
   E3 kw_front {field_lanes*} {slot_extract* key_request* lane_select*}
   E4 kw_front {} {field_lanes*}
-}
+}]
 
 # The deliberate combinational crossings, timed in each unit against the budget that the
 # constraints give its side: paths to the producer's output ports and from the consumer's input

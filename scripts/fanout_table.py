@@ -54,8 +54,9 @@ def read_fanout(unit_dir, unit, build):
                 data["drivers"].append(row)
         elif len(fields) == 4 and fields[0] == "excluded":
             data["excluded"].append((int(fields[1]), fields[2], fields[3]))
-        elif len(fields) == 4 and fields[0] == "input":
-            data["inputs"][fields[1]] = (int(fields[2]), fields[3])
+        elif len(fields) == 8 and fields[0] == "input":
+            data["inputs"][fields[1]] = (int(fields[2]), fields[3], int(fields[4]), fields[5],
+                                         float(fields[6]), fields[7])
         elif len(fields) == 4 and fields[0] == "output":
             data["outputs"][fields[1]] = (fields[2], fields[3])
         else:
@@ -89,8 +90,8 @@ def kind_signal(name):
 
 
 def table(args):
-    lines = [f"| Unit | Largest at `{SHIPPED}` | Driver | Layout build | Largest at the layout build "
-             "| Driver | Drivers over the layout build |",
+    lines = [f"| Unit | Largest at `{SHIPPED}` | Driver | Layout build "
+             "| Largest at the layout build | Driver | Drivers over the layout build |",
              "|---|---:|---|---|---:|---|---:|"]
     over = []
     problems = []
@@ -104,6 +105,11 @@ def table(args):
         if layout is None:
             problems.append(f"{unit} at {layout_build}: {reason}")
         if shipped is None or layout is None:
+            cells = [["missing", ""] if data is None
+                     else [f"{data['largest'][0]:,}", driver_text(data["largest"])]
+                     for data in (shipped, layout)]
+            lines.append(f"| `{unit}` | {' | '.join(cells[0])} | `{layout_build}` "
+                         f"| {' | '.join(cells[1])} | not compared |")
             continue
 
         # Largest fan-out of each signal at the layout build. A signal that is not listed drives
@@ -130,7 +136,8 @@ def table(args):
         unit_rows = [row for row in rows if row.startswith(f"| `{unit}` ")]
         shown += unit_rows[:SHOWN_ROWS]
         if len(unit_rows) > SHOWN_ROWS and args.out:
-            shown.append(f"| `{unit}` | and {len(unit_rows) - SHOWN_ROWS} more in {args.out} | | | |")
+            more = len(unit_rows) - SHOWN_ROWS
+            shown.append(f"| `{unit}` | and {more} more in {args.out} | | | |")
     text = "\n".join(lines + header + rows)
     print("\n".join(lines + header + (shown if args.out and over else rows)))
     if args.out:
@@ -140,7 +147,8 @@ def table(args):
             print(f"fanout: missing {problem}")
         fail(f"no usable figures for {len(problems)} unit builds")
     if over:
-        fail(f"{len(over)} drivers at {SHIPPED} drive more loads than their signal at the layout build")
+        fail(f"{len(over)} drivers at {SHIPPED} drive more loads than their signal does at the "
+             "layout build")
     print(f"fanout: passed, {len(args.units)} units")
 
 
@@ -150,12 +158,15 @@ def ports(args):
         data, reason = read_fanout(args.syn_dir / unit, unit, args.build)
         if data is None:
             fail(reason)
-        print(f"| `{unit}` port | Largest loads of one bit | Driver kinds | Driving cells |")
-        print("|---|---:|---|---|")
-        for name, (loads, bit) in sorted(data["inputs"].items()):
-            print(f"| `{name}` | {loads} (`{bit}`) | | |")
+        print(f"| `{unit}` port | Largest loads of one bit | Largest pins on one bit's net "
+              "| Largest pin capacitance of one bit's net (fF) | Driver kinds | Driving cells |")
+        print("|---|---:|---:|---:|---|---|")
+        for name, row in sorted(data["inputs"].items()):
+            loads, bit, pins, pins_bit, farads, farads_bit = row
+            print(f"| `{name}` | {loads} (`{bit}`) | {pins} (`{pins_bit}`) "
+                  f"| {farads:.1f} (`{farads_bit}`) | | |")
         for name, (kinds, cells) in sorted(data["outputs"].items()):
-            print(f"| `{name}` | | {kinds} | {cells} |")
+            print(f"| `{name}` | | | | {kinds} | {cells} |")
         print()
 
 

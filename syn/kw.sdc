@@ -96,5 +96,146 @@ if {[llength [get_ports -quiet s_axis_tvalid]] && [llength [get_ports -quiet rst
   set_false_path -from [get_ports rst_n]
 }
 
-# Output load of a few gate inputs, in femtofarads
-set_load 3.0 $outputs
+# Input drive
+# Every input is driven by a register: a register of the unit before it, or one of the MAC, the
+# AXI4-Lite master or the order-entry logic at the top. Synthesis maps such a register to DFFHQNx1
+# and drives the port from its QN pin through INVx1, the weakest port driver in the unit netlists.
+set_driving_cell -lib_cell INVx1_ASAP7_75t_R -pin Y $inputs
+
+# The consumer side of each combinational crossing is driven by the last gate of the producer's
+# logic, which is an x1 gate such as AO21x1 in all four producers.
+foreach pattern {beat_end_i* ram_read_i* dirs_i* score_i*} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports]} {
+    set_driving_cell -lib_cell AO21x1_ASAP7_75t_R -pin Y $ports
+  }
+}
+
+# Output load
+# An output drives the input pins that the units after it have on its net, given here in fF.
+# Synthesis buffers every net to at most 10 pins, so the loads behind the first buffers of the far
+# unit are timed inside that unit and are not part of this load. Each figure is the pin capacitance
+# of the largest bit of the far port's net in the fan-out data of make fanout (fanout_table.py
+# ports) at the shipped build. Ports into kw_binner, kw_node and kw_tree take the figure of the
+# layout build, which is what one register copy per tree or comparator group drives at the shipped
+# build too. The connections are those of kw_top with the register copies.
+set loaded_outputs {}
+
+proc kw_load {units pattern femtofarads} {
+  if {$units ne "*" && [lsearch -exact $units [current_design]] < 0} {
+    return
+  }
+  set ports {}
+  foreach name $pattern {
+    lappend ports {*}[get_ports -quiet $name]
+  }
+  if {[llength $ports]} {
+    set_load $femtofarads $ports
+    foreach port $ports {
+      lappend ::loaded_outputs [get_full_name $port]
+    }
+  }
+}
+
+# Top-level outputs, each captured by one register of the MAC, the AXI4-Lite master, the interrupt
+# controller or the order-entry logic (the data input of DFFHQNx1)
+kw_load * {s_axis_tready m_dec_* m_log_tvalid m_log_tdata* m_log_tlast} 0.5
+kw_load * {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready} 0.5
+kw_load * {s_axil_rvalid s_axil_rdata* s_axil_rresp* irq} 0.5
+
+# kw_ingress
+kw_load kw_ingress gcfg_o* 6.5        ;# gcfg_i of kw_msgsplit (4.3) and kw_extract (2.2)
+kw_load kw_ingress beat_o* 4.0        ;# beat_i of kw_msgsplit
+kw_load kw_ingress beat_end_o* 4.4    ;# beat_end_i of kw_msgsplit
+kw_load kw_ingress frame_o* 3.6       ;# frame_i of kw_align
+kw_load kw_ingress count_o* 2.9       ;# count_ingress_i of kw_csr
+
+# kw_msgsplit
+kw_load kw_msgsplit split_o* 6.1      ;# split_i of kw_extract
+kw_load kw_msgsplit accept_o* 1.8     ;# accept_i of kw_ctx
+kw_load kw_msgsplit count_o* 1.4      ;# count_split_i of kw_csr
+
+# kw_extract
+kw_load kw_extract slot_o* 11.6       ;# slot_i of kw_instcam (3.9) and slot_early_i of kw_feature
+kw_load kw_extract key_o* 4.2         ;# key_i of one group of 64 CAM entries (layout build)
+kw_load kw_extract select_o* 2.4      ;# select_i of kw_feature
+kw_load kw_extract field_o* 12.0      ;# field_i of kw_state (3.8) and kw_feature (8.2)
+kw_load kw_extract readback_o* 1.1    ;# readback_extract_i of kw_ctx
+kw_load kw_extract count_o* 4.6       ;# count_extract_i of kw_csr
+
+# kw_instcam
+kw_load kw_instcam ram_read_o* 93.7   ;# ram_read_i of kw_state, the address pins of 20 RAM tiles
+kw_load kw_instcam slot_o* 4.4        ;# slot_i of kw_state
+kw_load kw_instcam data_o* 2.5        ;# cam_data_i of kw_csr
+
+# kw_state
+kw_load kw_state words_o* 16.5        ;# words_i of kw_feature
+kw_load kw_state slot_o* 0.5          ;# slot_i of kw_feature
+kw_load kw_state act_data_o* 1.9      ;# act_data_i of kw_csr
+kw_load kw_state readback_o* 1.0      ;# readback_state_i of kw_ctx
+
+# kw_feature
+kw_load kw_feature lane_o* 30.6       ;# lane_i of one comparator group of kw_binner
+kw_load kw_feature map_o* 17.0        ;# map_i of one comparator group of kw_binner
+kw_load kw_feature lane_context_o* 44.4 ;# context of a comparator group, as slot_i of kw_binner
+kw_load kw_feature map_context_o* 30.2 ;# context of a comparator group, as slot_map_i of kw_binner
+kw_load kw_feature slot_o* 44.4       ;# slot_i of kw_binner
+kw_load kw_feature readback_o* 0.5    ;# readback_feature_i of kw_ctx
+kw_load kw_feature count_o* 2.5       ;# count_feature_i of kw_csr
+
+# kw_binner
+kw_load kw_binner bin_o* 4.4          ;# bin_i of the kw_node banks of one tree
+kw_load kw_binner tree_slot_o* 5.3    ;# slot_i of kw_node (4.2) and of kw_tree (1.1), per tree
+kw_load kw_binner slot_o* 1.1         ;# slot_i of kw_tree
+kw_load kw_binner readback_o* 0.6     ;# readback_binner_i of kw_ctx
+
+# kw_node
+kw_load kw_node dirs_o* 4.4           ;# dirs_i of kw_tree
+kw_load kw_node readback_o* 1.0       ;# readback_node_i of kw_ctx
+
+# kw_tree
+kw_load kw_tree slot_o* 4.5           ;# slot_i of kw_align
+kw_load kw_tree score_o* 2.1          ;# score_i of kw_align
+kw_load kw_tree readback_o* 1.0       ;# readback_tree_i of kw_ctx
+
+# kw_align
+kw_load kw_align retire_o* 3.5        ;# retire_i of kw_ctx
+kw_load kw_align count_o* 2.4         ;# count_align_i of kw_csr
+
+# kw_ctx
+# shadow_i of kw_extract (4.6), kw_state (3.8), kw_feature (4.2), kw_binner (35.1), kw_node (4.4)
+# and kw_tree (3.7)
+kw_load kw_ctx shadow_o* 55.8
+# readback_i of kw_binner (2.8), kw_node (4.4) and kw_tree (3.1)
+kw_load kw_ctx readback_o* 10.3
+# readback_i of kw_extract (3.2), kw_state (4.1) and kw_feature (0.6)
+kw_load kw_ctx readback_late_o* 7.9
+kw_load kw_ctx ctx_o* 2.4             ;# ctx_i of kw_msgsplit (1.9) and kw_extract (0.5)
+kw_load kw_ctx reg_o* 2.0             ;# ctx_reg_i of kw_csr
+kw_load kw_ctx count_o* 1.9           ;# count_ctx_i of kw_csr
+
+# kw_csr
+kw_load kw_csr gcfg_o* 1.0            ;# gcfg_i of kw_ingress (0.5) and kw_ctx (0.5)
+kw_load kw_csr ctx_reg_o* 3.6         ;# reg_i of kw_ctx
+kw_load kw_csr commit_o* 3.8          ;# commit_i of kw_state
+kw_load kw_csr cam_commit_o* 4.2      ;# commit_i of one group of 64 CAM entries (layout build)
+kw_load kw_csr cam_query_o* 2.6       ;# query_i of kw_instcam
+kw_load kw_csr act_write_o* 20.0      ;# act_write_i of kw_state, with the write pins of 2 RAM tiles
+kw_load kw_csr act_query_o* 10.0      ;# act_query_i of kw_state, with the read pins of 2 RAM tiles
+
+# kw_front, the three front-end units synthesized together, whose ports are nets of kw_top
+kw_load kw_front frame_status* 3.6    ;# frame_i of kw_align
+kw_load kw_front accept* 1.8          ;# accept_i of kw_ctx
+kw_load kw_front slot_extract* 11.6   ;# slot_i of kw_instcam, slot_early_i of kw_feature
+kw_load kw_front key_request* 4.2     ;# key_i of one group of CAM entries
+kw_load kw_front lane_select* 2.4     ;# select_i of kw_feature
+kw_load kw_front field_lanes* 12.0    ;# field_i of kw_state and kw_feature
+kw_load kw_front readback_extract* 1.1 ;# readback_extract_i of kw_ctx
+kw_load kw_front {count_ingress* count_split* count_extract*} 4.6 ;# counter inputs of kw_csr
+
+# Stop on an output that no row above gives a load, so that a new port is not timed unloaded
+foreach port [all_outputs] {
+  if {[lsearch -exact $loaded_outputs [get_full_name $port]] < 0} {
+    error "syn/kw.sdc gives output [get_full_name $port] of [current_design] no load"
+  }
+}

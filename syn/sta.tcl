@@ -243,16 +243,43 @@ proc kw_driver {kind pin name signal_source} {
   return $data
 }
 
-# Input ports, with the largest bit of each port for the loads of syn/kw.sdc
+# Count the pins on the net of a driver itself, without clock and reset pins
+proc kw_net_loads {driver} {
+  set loads 0
+  set iterator [$driver connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    if {$pin ne $driver && [$pin is_load] && ([$pin is_top_level_port] ||
+        [lsearch -exact $::clock_and_reset_pins [$pin port_name]] < 0)} {
+      incr loads
+    }
+  }
+  $iterator finish
+  return $loads
+}
+
+# Input ports, with the largest bit of each port in loads through buffers, in pins on the port net
+# itself and in the capacitance of those pins (fF)
 set top [sta::top_instance]
 set port_inputs [dict create]
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  set loads [kw_driver port [$top find_pin $name] $name {}]
+  set pin [$top find_pin $name]
+  set net [get_nets -quiet $name]
+  set figures [list [kw_driver port $pin $name {}] [kw_net_loads $pin] \
+    [expr {[llength $net] ? 1e15 * [$net pin_capacitance [sta::cmd_scene] max] : 0.0}]]
   set signal [kw_signal $name]
-  if {![dict exists $port_inputs $signal] || $loads > [lindex [dict get $port_inputs $signal] 0]} {
-    dict set port_inputs $signal [list $loads $name]
+  if {![dict exists $port_inputs $signal]} {
+    dict set port_inputs $signal [list 0 - 0 - 0.0 -]
   }
+  set row [dict get $port_inputs $signal]
+  foreach figure $figures index {0 2 4} {
+    if {$figure > [lindex $row $index]} {
+      lset row $index $figure
+      lset row [expr {$index + 1}] $name
+    }
+  }
+  dict set port_inputs $signal $row
 }
 
 # Cells that drive the output ports, and the kind of driver above their buffers and inverters
@@ -363,6 +390,7 @@ foreach row [lsort -integer -decreasing -index 0 $excluded] {
   puts $fanout "excluded [join $row]"
 }
 dict for {signal row} $port_inputs {
+  lset row 4 [format %.1f [lindex $row 4]]
   puts $fanout "input $signal [join $row]"
 }
 dict for {signal row} $port_outputs {
@@ -428,7 +456,10 @@ proc kw_group {channel name selection} {
 
 # Every expected edge of the unit needs a group of its own
 source $::env(KW_ROOT)/syn/stages.tcl
-set expected_edges [expr {[dict exists $kw_stage_edges $unit] ? [dict get $kw_stage_edges $unit] : {}}]
+set expected_edges {}
+if {[dict exists $kw_stage_edges $unit]} {
+  set expected_edges [dict get $kw_stage_edges $unit]
+}
 set mapped_edges {}
 foreach {edge map_unit registers ports} $kw_stage_map {
   if {$map_unit eq $unit} {

@@ -142,13 +142,13 @@ def table(args):
     print("\n".join(lines + header + (shown if args.out and over else rows)))
     if args.out:
         args.out.write_text(text + "\n")
-    if problems:
-        for problem in problems:
-            print(f"fanout: missing {problem}")
-        fail(f"no usable figures for {len(problems)} unit builds")
+    for problem in problems:
+        print(f"fanout: missing {problem}")
     if over:
-        fail(f"{len(over)} drivers at {SHIPPED} drive more loads than their signal does at the "
-             "layout build")
+        print(f"fanout: {len(over)} drivers at {SHIPPED} drive more loads than their signal does at "
+              "the layout build")
+    if problems or over:
+        fail(f"{len(problems)} unit builds without figures, {len(over)} drivers over their signal")
     print(f"fanout: passed, {len(args.units)} units")
 
 

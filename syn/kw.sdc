@@ -103,11 +103,14 @@ if {[llength [get_ports -quiet s_axis_tvalid]] && [llength [get_ports -quiet rst
 set_driving_cell -lib_cell INVx1_ASAP7_75t_R -pin Y $inputs
 
 # The consumer side of each combinational crossing is driven by the last gate of the producer's
-# logic, which is an x1 gate such as AO21x1 in all four producers.
+# logic. The producer is timed against the whole far load below, which its layout sizes that gate
+# for, so the consumer takes a sized driver (BUFx4f) rather than the x1 gate of the unsized netlist
+# (AO21x1 in all four producers). With AO21x1 the 20 RAM tiles on ram_read_i of kw_state are
+# driven unbuffered, which no layout leaves.
 foreach pattern {beat_end_i* ram_read_i* dirs_i* score_i*} {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports]} {
-    set_driving_cell -lib_cell AO21x1_ASAP7_75t_R -pin Y $ports
+    set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R -pin Y $ports
   }
 }
 

@@ -255,28 +255,42 @@ def main():
     (build_dir / folder / "summary.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         say(line)
-    if args.report:
-        report(chosen, build_dir, results)
+    if args.report and not report(chosen, build_dir, results):
+        say("report: FAILED, a figure is missing from a log")
+        return 1
     return 1 if failed else 0
 
 
-FIGURE = re.compile(r"^\[tb\] (?!test ).*(latency L|records checked|swaps done|retract|messages)")
+# Figures of a checked run, one subject per line of the simulation log
+FIGURES = [
+    ("sent", re.compile(r"^\[tb\] [^:]+: sent \d+ frames")),
+    ("checked", re.compile(r"^\[tb\] [^:]+: \d+ messages, \d+ records checked")),
+    ("records", re.compile(r"^\[tb\] [^:]+: records: ")),
+    ("drops", re.compile(r"^\[tb\] [^:]+: without a record: ")),
+    ("contexts", re.compile(r"^\[tb\] [^:]+: records by context: ")),
+    ("swaps", re.compile(r"^\[tb\] [^:]+: swaps: ")),
+    ("latency", re.compile(r"^\[tb\] [^:]+: latency L")),
+]
 
 
 def report(chosen, build_dir, results):
-    # Print what each top-level test measured, as its log states it
+    """Print the last line of each figure that a top-level test's log gives; False if one is missing."""
+    complete = True
     for test in chosen:
         if test["kind"] != "top":
             continue
         verdict = "PASS" if results[id(test)][0] else "FAIL"
-        say(f"{label(test)} {' '.join(test['plusargs'])}: {verdict} in {results[id(test)][2]:.0f} s")
+        say(f"{' '.join([label(test), *test['plusargs']])}: {verdict} in {results[id(test)][2]:.0f} s")
         log = build_dir / test["folder"] / f"{test['name']}_{test['seed']}" / "sim.log"
-        lines = [line for line in log.read_text(errors="replace").splitlines() if FIGURE.match(line)] \
-            if log.exists() else []
-        if not lines:
-            say("  no figure in the log")
-        for line in lines[-6:]:
-            say(f"  {line}")
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        for subject, pattern in FIGURES:
+            lines = [line for line in text if pattern.match(line)]
+            if lines:
+                say(f"  {lines[-1]}")
+            else:
+                say(f"  no {subject} figure in {log}")
+                complete = False
+    return complete
 
 
 def label(test):

@@ -1229,7 +1229,13 @@ package kw_tb_pkg;
     bit bready = 1;
     bit rready = 1;
 
+    // ARM writes with bit 0 set that got OKAY since the last reset
+    bit [17:0] arm_addr;
+    int unsigned arms_taken;
+
+    // Forget the requests in flight, for a reset; the ARM count restarts with the block
     function void abandon();
+      arms_taken = 0;
       wcur = null;
       rcur = null;
       wq.delete();
@@ -1286,6 +1292,7 @@ package kw_tb_pkg;
         req.resp = bresp;
         req.b_edge = edge_now;
         req.done = 1;
+        if (req.addr == arm_addr && req.data[0] && bresp == 2'b00) arms_taken++;
       end
       if (arvalid && arready) begin
         ar_wait[0].addr_done = 1;
@@ -1367,7 +1374,9 @@ package kw_tb_pkg;
     string errors[$];
     longint lat_min;
     longint lat_max;
+    int unsigned lat_count;
     int unsigned checked;
+    int unsigned retracts_at_e4;
     int unsigned log_dropped;
 
     function void error(string text);
@@ -1381,6 +1390,7 @@ package kw_tb_pkg;
       int unsigned n_obs = 0;
       lat_min = 1 << 30;
       lat_max = -1;
+      lat_count = 0;
       foreach (exp[i]) if (cutoff < 0 || exp[i].due < cutoff) n_exp++;
       foreach (obs[i]) if (cutoff < 0 || obs[i].due < cutoff) n_obs++;
       for (int i = 0; i < n_exp && i < n_obs; i++) begin
@@ -1396,6 +1406,9 @@ package kw_tb_pkg;
           longint l = o.due - e.outcome_edge;
           if (l < lat_min) lat_min = l;
           if (l > lat_max) lat_max = l;
+          lat_count++;
+        end else if (o.due == e.outcome_edge + 4) begin
+          retracts_at_e4++;
         end
         if (e.due != o.due)
           error($sformatf("record %0d (seq %0d kind %0d) at edge %0d, due at %0d", i, o.rec[63:35], o.rec[1:0],

@@ -593,11 +593,47 @@ module tb_top;
       end
       if (!have) board.error("no decision to compare scores");
     end
+    print_figures(label);
+    if (board.errors.size() > 0) fail(board.errors[0]);
+  endtask
+
+  // Counts that the records, drops and swaps of a checked run come to, one subject per line
+  task automatic print_figures(string label);
+    longint unsigned decisions = model.count[CNT_DEC_PASS] + model.count[CNT_DEC_BUY] + model.count[CNT_DEC_SELL];
+    longint unsigned drops = model.count[CNT_DROP_NO_MODEL] + model.count[CNT_DROP_UNKNOWN] +
+        model.count[CNT_DROP_NO_KEY] + model.count[CNT_DROP_CAM_MISS] + model.count[CNT_DROP_FCS];
+    longint lost = longint'(model.count[CNT_MSG_ACCEPTED]) - longint'(decisions + model.count[CNT_FLAGGED_PASS] + drops);
+    int unsigned by_context[2] = '{0, 0};
+    kw_image fresh[$];
+
+    // Records of each context, and swaps to a model that no earlier swap used
+    foreach (monitor.dec[i]) if (monitor.dec[i].rec[1:0] != KIND_RETRACT) by_context[monitor.dec[i].rec[2]]++;
+    foreach (model.swaps[i]) begin
+      bit known = 0;
+      foreach (fresh[j]) if (fresh[j] == model.swaps[i].image) known = 1;
+      if (!known) fresh.push_back(model.swaps[i].image);
+    end
+    if (lost != 0) board.error($sformatf("%0d accepted messages have neither a record nor a counted drop", lost));
+    if (board.retracts_at_e4 != model.count[CNT_RETRACTS])
+      board.error($sformatf("%0d of %0d retracts confirmed at E + 4", board.retracts_at_e4, model.count[CNT_RETRACTS]));
+
+    $display("[tb] %s: sent %0d frames, %0d beats, %0d messages accepted, %0d rejected", label, stream.sent.size(),
+             stream.beats_total, model.count[CNT_MSG_ACCEPTED], model.count[CNT_MSG_REJECTED]);
     $display("[tb] %s: %0d messages, %0d records checked, %0d log copies dropped", label, model.messages,
              board.checked, board.log_dropped);
+    $display("[tb] %s: records: %0d decisions (%0d pass, %0d buy, %0d sell), %0d flagged passes, %0d retracts, %0d of them checked at E + 4",
+             label, decisions, model.count[CNT_DEC_PASS], model.count[CNT_DEC_BUY], model.count[CNT_DEC_SELL],
+             model.count[CNT_FLAGGED_PASS], model.count[CNT_RETRACTS], board.retracts_at_e4);
+    $display("[tb] %s: without a record: %0d no model, %0d unknown type, %0d no key, %0d CAM miss, %0d FCS suppression, %0d in all, %0d lost",
+             label, model.count[CNT_DROP_NO_MODEL], model.count[CNT_DROP_UNKNOWN], model.count[CNT_DROP_NO_KEY],
+             model.count[CNT_DROP_CAM_MISS], model.count[CNT_DROP_FCS], drops, lost);
+    $display("[tb] %s: records by context: %0d in context 0, %0d in context 1", label, by_context[0], by_context[1]);
+    $display("[tb] %s: swaps: %0d armed, %0d swapped, %0d to a fresh model, %0d rollbacks, %0d refused", label,
+             axil.arms_taken, swap_count, fresh.size(), model.swaps.size() - fresh.size(), arm_failures);
     if (board.lat_max >= 0)
-      $display("[tb] %s: latency L = %0d cycles, spread %0d", label, board.lat_min, board.lat_max - board.lat_min);
-    if (board.errors.size() > 0) fail(board.errors[0]);
+      $display("[tb] %s: latency L = %0d cycles, spread %0d over %0d records", label, board.lat_min,
+               board.lat_max - board.lat_min, board.lat_count);
+    else $display("[tb] %s: latency L not measured, no record", label);
   endtask
 
   // Standard setup: globals, tables and one model
@@ -1400,6 +1436,7 @@ module tb_top;
     feed = new();
     stream = new(rng);
     axil = new();
+    axil.arm_addr = reg_addr(REG_CTX_ARM);
     monitor = new();
     model = new();
     board = new();

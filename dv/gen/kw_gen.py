@@ -1582,6 +1582,7 @@ TESTS = {
     "fcs_back_to_back": gen_fcs_back_to_back,
     "swap_drain": gen_swap_drain,
     "live_edges": gen_live_edges,
+    "config_ordering": gen_registers,
 }
 
 

@@ -1179,6 +1179,10 @@ package kw_tb_pkg;
     longint a_edge;
     longint issued;
 
+    // Request whose response this one waits for. It is issued at the edge of that response, so its
+    // valid is high at the next edge, the first at which a master may follow the response.
+    kw_axil_req after;
+
     // Cycles from issue to the first address or data valid
     int unsigned addr_delay;
     int unsigned data_delay;
@@ -1310,14 +1314,14 @@ package kw_tb_pkg;
       end
 
       // Issue new requests
-      if (b_wait.size() < max_writes && wq.size() > 0) begin
+      if (b_wait.size() < max_writes && wq.size() > 0 && (wq[0].after == null || wq[0].after.done)) begin
         kw_axil_req req = wq.pop_front();
         req.issued = edge_now;
         aw_wait.push_back(req);
         w_wait.push_back(req);
         b_wait.push_back(req);
       end
-      if (r_wait.size() < max_reads && rq.size() > 0) begin
+      if (r_wait.size() < max_reads && rq.size() > 0 && (rq[0].after == null || rq[0].after.done)) begin
         kw_axil_req req = rq.pop_front();
         req.issued = edge_now;
         ar_wait.push_back(req);

@@ -420,14 +420,20 @@ module tb_top;
 
   // Arm the shadow copy; expect_code 0 means the swap must succeed
   task automatic arm(bit [31:0] crc, int unsigned expect_code, output kw_axil_req arm_req);
+    reg_write(REG_CTX_CRC_EXPECT, 0, crc);
+    axil_write(reg_addr(REG_CTX_ARM), 32'h1, arm_req);
+    if (arm_req.resp != 2'b00) fail("CTX_ARM refused in state IDLE");
+    follow_arm(expect_code);
+  endtask
+
+  // Follow an ARM accepted in IDLE through the scan and the drain. The shadow must hold
+  // copy_img of the shadow copy.
+  task automatic follow_arm(int unsigned expect_code);
     bit [31:0] status;
     bit [31:0] seen;
     bit [31:0] swap_seq;
     int unsigned shadow = 1 - active_copy;
     kw_swap_point sp;
-    reg_write(REG_CTX_CRC_EXPECT, 0, crc);
-    axil_write(reg_addr(REG_CTX_ARM), 32'h1, arm_req);
-    if (arm_req.resp != 2'b00) fail("CTX_ARM refused in state IDLE");
     wait_state_not(CTX_SCANNING, status);
     reg_read(REG_CTX_CRC_SEEN, 0, seen);
     cover_arm(status[5] ? int'(status[11:8]) : 0);
@@ -1270,6 +1276,7 @@ module tb_top;
 
 `include "tb_reset_tests.svh"
 `include "tb_axil_tests.svh"
+`include "tb_config_tests.svh"
 
   // Ladder model for one end of the score range
   function automatic kw_image new_ladder(string name, int side, bit pinned);
@@ -1485,6 +1492,7 @@ module tb_top;
       "arm_pool",
       "swap_drain",
       "live_edges",
+      "config_ordering",
       "score_limits": return 1;
       default: return 0;
     endcase
@@ -1651,6 +1659,14 @@ module tb_top;
     wait (dispatch);
     if (test_name == "score_limits") begin
       test_score_limits();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (test_name == "config_ordering") begin
+      test_config_ordering();
       finish_test();
     end
   end

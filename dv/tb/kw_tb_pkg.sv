@@ -1179,6 +1179,10 @@ package kw_tb_pkg;
     longint a_edge;
     longint issued;
 
+    // Request whose response this one waits for. It is issued at the edge of that response, so its
+    // valid is high at the next edge, the first at which a master may follow the response.
+    kw_axil_req after;
+
     // Cycles from issue to the first address or data valid
     int unsigned addr_delay;
     int unsigned data_delay;
@@ -1229,7 +1233,13 @@ package kw_tb_pkg;
     bit bready = 1;
     bit rready = 1;
 
+    // ARM writes with bit 0 set that got OKAY since the last reset
+    bit [17:0] arm_addr;
+    int unsigned arms_taken;
+
+    // Forget the requests in flight, for a reset; the ARM count restarts with the block
     function void abandon();
+      arms_taken = 0;
       wcur = null;
       rcur = null;
       wq.delete();
@@ -1286,6 +1296,7 @@ package kw_tb_pkg;
         req.resp = bresp;
         req.b_edge = edge_now;
         req.done = 1;
+        if (req.addr == arm_addr && req.data[0] && bresp == 2'b00) arms_taken++;
       end
       if (arvalid && arready) begin
         ar_wait[0].addr_done = 1;
@@ -1303,14 +1314,14 @@ package kw_tb_pkg;
       end
 
       // Issue new requests
-      if (b_wait.size() < max_writes && wq.size() > 0) begin
+      if (b_wait.size() < max_writes && wq.size() > 0 && (wq[0].after == null || wq[0].after.done)) begin
         kw_axil_req req = wq.pop_front();
         req.issued = edge_now;
         aw_wait.push_back(req);
         w_wait.push_back(req);
         b_wait.push_back(req);
       end
-      if (r_wait.size() < max_reads && rq.size() > 0) begin
+      if (r_wait.size() < max_reads && rq.size() > 0 && (rq[0].after == null || rq[0].after.done)) begin
         kw_axil_req req = rq.pop_front();
         req.issued = edge_now;
         ar_wait.push_back(req);
@@ -1367,7 +1378,9 @@ package kw_tb_pkg;
     string errors[$];
     longint lat_min;
     longint lat_max;
+    int unsigned lat_count;
     int unsigned checked;
+    int unsigned retracts_at_e4;
     int unsigned log_dropped;
 
     function void error(string text);
@@ -1381,6 +1394,7 @@ package kw_tb_pkg;
       int unsigned n_obs = 0;
       lat_min = 1 << 30;
       lat_max = -1;
+      lat_count = 0;
       foreach (exp[i]) if (cutoff < 0 || exp[i].due < cutoff) n_exp++;
       foreach (obs[i]) if (cutoff < 0 || obs[i].due < cutoff) n_obs++;
       for (int i = 0; i < n_exp && i < n_obs; i++) begin
@@ -1396,6 +1410,9 @@ package kw_tb_pkg;
           longint l = o.due - e.outcome_edge;
           if (l < lat_min) lat_min = l;
           if (l > lat_max) lat_max = l;
+          lat_count++;
+        end else if (o.due == e.outcome_edge + 4) begin
+          retracts_at_e4++;
         end
         if (e.due != o.due)
           error($sformatf("record %0d (seq %0d kind %0d) at edge %0d, due at %0d", i, o.rec[63:35], o.rec[1:0],

@@ -8,6 +8,7 @@ module kw_csr
     parameter type regq_t = logic,
     parameter type regd_t = logic,
     parameter type commit_t = logic,
+    parameter type commit_copies_t = logic,
     parameter type camq_t = logic,
     parameter type camd_t = logic,
     parameter type actw_t = logic,
@@ -57,12 +58,13 @@ module kw_csr
     input  regd_t ctx_reg_i,
 
     // Live tables
-    output commit_t commit_o,
-    output camq_t   cam_query_o,
-    input  camd_t   cam_data_i,
-    output actw_t   act_write_o,
-    output actq_t   act_query_o,
-    input  actd_t   act_data_i,
+    output commit_t        commit_o,
+    output commit_copies_t cam_commit_o,
+    output camq_t          cam_query_o,
+    input  camd_t          cam_data_i,
+    output actw_t          act_write_o,
+    output actq_t          act_query_o,
+    input  actd_t          act_data_i,
 
     // Counter and interrupt events
     input cnt_ingress_t count_ingress_i,
@@ -106,11 +108,15 @@ module kw_csr
   // Register fields
   localparam logic [1:0] CamFieldKeyLow = 2'd0;
   localparam logic [1:0] CamFieldKeyHigh = 2'd1;
+  localparam logic [1:0] CamFieldControl = 2'd2;
   localparam int unsigned CamCommitBit = 0;
   localparam int unsigned CamValidBit = 1;
   localparam int unsigned CamClearBit = 2;
   localparam logic [AxilDataWidth-1:0] FrameLengthReset = 32'h0000_0300;
   localparam logic [3:0] TypeOffsetReset = 4'h2;
+
+  // Cycles from an INST_CAM query to the answer of kw_instcam
+  localparam int unsigned CamReadLatency = 3;
 
   // Wait states for forwarded accesses
   typedef enum logic [1:0] {
@@ -172,6 +178,7 @@ module kw_csr
   logic                         write_frame_length;
   logic                         write_type_offset;
   logic                         write_filter;
+  logic                         commit_request;
 
   kw_axil_slave #(
       .CFG   (CFG),
@@ -276,6 +283,8 @@ module kw_csr
   assign write_frame_length = request_write && (word_address == WordFrameLength);
   assign write_type_offset = request_write && (word_address == WordTypeOffset);
   assign write_filter = request_write && hit_filter;
+  assign commit_request = request_write && hit_cam && (cam_word == CamFieldControl)
+      && request.data[CamCommitBit];
   assign local_write_hit = write_irq_status || write_irq_enable || write_frame_header
       || write_frame_length || write_type_offset || write_filter || (request_write && hit_cam)
       || (request_write && hit_act);
@@ -375,16 +384,16 @@ module kw_csr
         unique case (cam_word)
           CamFieldKeyLow:  staging_key[AxilDataWidth-1:0] <= request.data;
           CamFieldKeyHigh: staging_key[KeyWidth-1:AxilDataWidth] <= request.data;
-          default: begin
-            if (request.data[CamCommitBit]) begin
-              commit_o.valid       <= 1'b1;
-              commit_o.index       <= cam_index;
-              commit_o.key         <= staging_key;
-              commit_o.key_valid   <= request.data[CamValidBit];
-              commit_o.clear_state <= request.data[CamClearBit];
-            end
-          end
+          default:         ;
         endcase
+      end
+
+      if (commit_request) begin
+        commit_o.valid       <= 1'b1;
+        commit_o.index       <= cam_index;
+        commit_o.key         <= staging_key;
+        commit_o.key_valid   <= request.data[CamValidBit];
+        commit_o.clear_state <= request.data[CamClearBit];
       end
 
       if (request_write && hit_act) begin
@@ -399,6 +408,29 @@ module kw_csr
       end
     end
   end
+
+  // Commit copies for the CAM entry groups, written with commit_o
+  (* keep *)
+  commit_copies_t cam_commit_q;
+
+  for (genvar g = 0; g < InstrumentCopies; g++) begin : g_cam_commit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cam_commit_q[g] <= '0;
+      end else begin
+        cam_commit_q[g].valid <= 1'b0;
+        if (commit_request) begin
+          cam_commit_q[g].valid       <= 1'b1;
+          cam_commit_q[g].index       <= cam_index;
+          cam_commit_q[g].key         <= staging_key;
+          cam_commit_q[g].key_valid   <= request.data[CamValidBit];
+          cam_commit_q[g].clear_state <= request.data[CamClearBit];
+        end
+      end
+    end
+  end
+
+  assign cam_commit_o = cam_commit_q;
 
   // Global configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,5 +558,20 @@ module kw_csr
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_o.valid |=> !commit_o.valid)
   else $error("kw_csr: commit longer than one cycle");
+
+  a_cam_answer_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cam_query_o.valid |-> ##CamReadLatency cam_data_i.valid)
+  else $error("kw_csr: INST_CAM answer not in %0d cycles", CamReadLatency);
+
+  a_cam_answer_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_data_i.valid |-> wait_state == WAIT_CAM)
+  else $error("kw_csr: INST_CAM answer without a request");
+
+  for (genvar g = 0; g < InstrumentCopies; g++) begin : g_commit_copies
+    a_cam_commit_copies_agree :
+    assert property (@(posedge clk) disable iff (!rst_n) cam_commit_o[g] == commit_o)
+    else $error("kw_csr: CAM commit copy %0d differs from the commit", g);
+  end
 
 endmodule

@@ -30,6 +30,7 @@ module kw_ctx
     // Shadow writes and readback
     output shw_t shadow_o,
     output rbq_t readback_o,
+    output rbq_t readback_late_o,
     input  rbd_t readback_extract_i,
     input  rbd_t readback_state_i,
     input  rbd_t readback_feature_i,
@@ -53,7 +54,11 @@ module kw_ctx
   localparam int unsigned LastGroup = ImageWords / WordsPerBeat - 1;
   localparam int unsigned InflightWidth = 8;
   localparam logic [InflightWidth-1:0] InflightMax = '1;
+  localparam int unsigned LateStages = ReadbackLatency - 1;
+  localparam int unsigned ReadResponseCycles = ReadbackLatency + 2;
 
+  // Edges after shadow_o by which every unit has stored a shadow write
+  localparam int unsigned ShadowWriteEdges = 2;
 
   // Word addresses of the context registers
   localparam logic [WordAddrWidth-1:0] WordStatus = RegCtxStatus[AxilAddrWidth-1:2];
@@ -64,52 +69,55 @@ module kw_ctx
   localparam logic [WordAddrWidth-1:0] WordShadowFirst = RegShadowBase[AxilAddrWidth-1:2];
   localparam logic [WordAddrWidth-1:0] WordShadowEnd = WordShadowFirst + WordAddrWidth'(ImageWords);
 
-  kw_ctx_state_e                            state;
-  logic                                     active;
-  logic                                     model_valid;
-  logic                                     swapped;
-  logic                                     failed;
-  kw_arm_fail_e                             fail_code;
-  logic          [              31:0]       crc_expect;
-  logic          [              31:0]       crc_seen;
-  logic          [ SequenceWidth-1:0]       swap_sequence;
-  logic                                     swap_sequence_due;
+  kw_ctx_state_e                             state;
+  logic                                      active;
+  logic                                      model_valid;
+  logic                                      swapped;
+  logic                                      failed;
+  kw_arm_fail_e                              fail_code;
+  logic          [               31:0]       crc_expect;
+  logic          [               31:0]       crc_seen;
+  logic          [  SequenceWidth-1:0]       swap_sequence;
+  logic                                      swap_sequence_due;
 
   // Request decode
-  logic          [ WordAddrWidth-1:0]       word_address;
-  logic                                     hit_shadow;
-  logic          [ImageAddrWidth-1:0]       shadow_word;
-  logic                                     idle;
-  logic                                     arm_request;
+  logic          [  WordAddrWidth-1:0]       word_address;
+  logic                                      hit_shadow;
+  logic          [ ImageAddrWidth-1:0]       shadow_word;
+  logic                                      idle;
+  logic                                      arm_request;
 
   // Shadow reads
-  logic          [               1:0]       shadow_read_stage;
-  logic          [               1:0]       shadow_read_lane;
+  logic          [  ReadbackLatency:0]       shadow_read_stage;
+  logic          [                1:0]       shadow_read_lane;
+
+  // Readback requests in flight, the oldest answered in this cycle
+  logic                                      request_scan;
+  rbq_t          [ReadbackLatency-1:0]       request_delay;
+  logic          [ReadbackLatency-1:0]       scan_flight;
 
   // Scan pipeline
-  logic                                     scan_start;
-  logic                                     fetch_active;
-  logic          [    GroupWidth-1:0]       fetch_group;
-  logic                                     flight_valid;
-  logic          [    GroupWidth-1:0]       flight_group;
-  logic                                     beat_valid;
-  logic          [    GroupWidth-1:0]       beat_group;
-  logic          [             127:0]       beat_data;
-  logic                                     scan_done;
-  logic          [               3:0]       scan_type_offset;
-  logic          [              31:0]       crc_value;
-  logic                                     pool_fail;
-  logic                                     type_fail;
-  logic                                     scan_pass;
-  kw_arm_fail_e                             scan_code;
+  logic                                      scan_start;
+  logic                                      fetch_active;
+  logic          [     GroupWidth-1:0]       fetch_group;
+  logic                                      beat_valid;
+  logic          [     GroupWidth-1:0]       beat_group;
+  logic          [              127:0]       beat_data;
+  logic                                      scan_done;
+  logic          [                3:0]       scan_type_offset;
+  logic          [               31:0]       crc_value;
+  logic                                      pool_fail;
+  logic                                      type_fail;
+  logic                                      scan_pass;
+  kw_arm_fail_e                              scan_code;
 
   // Messages in flight per context
-  logic          [ InflightWidth-1:0]       inflight          [2];
-  logic                                     old_context;
-  logic                                     drained;
+  logic          [  InflightWidth-1:0]       inflight          [2];
+  logic                                      old_context;
+  logic                                      drained;
 
-  rbd_t                                     readback_any;
-  logic          [  WordsPerBeat-1:0][31:0] readback_words;
+  rbd_t                                      readback_any;
+  logic          [   WordsPerBeat-1:0][31:0] readback_words;
 
   assign readback_any = readback_extract_i | readback_state_i | readback_feature_i
       | readback_binner_i | readback_node_i | readback_tree_i;
@@ -134,7 +142,7 @@ module kw_ctx
     end else begin
       reg_o.valid       <= 1'b0;
       shadow_o.valid    <= 1'b0;
-      shadow_read_stage <= {shadow_read_stage[0], 1'b0};
+      shadow_read_stage <= {shadow_read_stage[ReadbackLatency-1:0], 1'b0};
 
       if (reg_i.valid && hit_shadow) begin
         if (!idle) begin
@@ -188,7 +196,7 @@ module kw_ctx
       end
 
       // Answer a shadow read from the readback buses
-      if (shadow_read_stage[1]) begin
+      if (shadow_read_stage[ReadbackLatency]) begin
         reg_o.valid <= 1'b1;
         reg_o.error <= 1'b0;
         reg_o.data  <= readback_words[shadow_read_lane];
@@ -200,15 +208,18 @@ module kw_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       readback_o   <= '0;
+      request_scan <= 1'b0;
       fetch_active <= 1'b0;
       fetch_group  <= '0;
     end else begin
       readback_o.valid <= 1'b0;
+      request_scan     <= 1'b0;
       if (scan_start) begin
         fetch_active <= 1'b1;
         fetch_group  <= '0;
       end else if (fetch_active) begin
         readback_o.valid   <= 1'b1;
+        request_scan       <= 1'b1;
         readback_o.copy    <= !active;
         readback_o.address <= {fetch_group, 2'b00};
         fetch_group        <= fetch_group + 1'b1;
@@ -223,21 +234,35 @@ module kw_ctx
     end
   end
 
+  // Delay each request to the cycle of its answers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_delay <= '0;
+      scan_flight   <= '0;
+    end else begin
+      request_delay[0] <= readback_o;
+      for (int k = 1; k < ReadbackLatency; k++) begin
+        request_delay[k] <= request_delay[k-1];
+      end
+      scan_flight <= {scan_flight[ReadbackLatency-2:0], request_scan};
+    end
+  end
+
+  // The units that read without register copies get the request late, so that every answer
+  // arrives in the same cycle.
+  assign readback_late_o = request_delay[LateStages-1];
+
   // Collect scan beats one cycle after the readback answers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_valid <= 1'b0;
-      flight_group <= '0;
-      beat_valid   <= 1'b0;
-      beat_group   <= '0;
-      beat_data    <= '0;
-      scan_done    <= 1'b0;
+      beat_valid <= 1'b0;
+      beat_group <= '0;
+      beat_data  <= '0;
+      scan_done  <= 1'b0;
     end else begin
-      flight_valid <= readback_o.valid && (state == CTX_SCANNING);
-      flight_group <= readback_o.address[ImageAddrWidth-1:2];
-      beat_valid   <= flight_valid;
-      beat_group   <= flight_group;
-      if (flight_valid) begin
+      beat_valid <= scan_flight[ReadbackLatency-1];
+      beat_group <= request_delay[ReadbackLatency-1].address[ImageAddrWidth-1:2];
+      if (scan_flight[ReadbackLatency-1]) begin
         beat_data <= readback_any;
       end
       scan_done <= beat_valid && (beat_group == GroupWidth'(LastGroup));
@@ -381,6 +406,15 @@ module kw_ctx
 
   // Assertions
   logic request_open;
+  logic readback_busy;
+
+  // Find any readback request in flight
+  always_comb begin
+    readback_busy = readback_o.valid;
+    for (int k = 0; k < ReadbackLatency; k++) begin
+      readback_busy = readback_busy || request_delay[k].valid;
+    end
+  end
 
   // Track the open register request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,8 +433,29 @@ module kw_ctx
   assert property (@(posedge clk) disable iff (!rst_n) reg_o.valid |-> request_open)
   else $error("kw_ctx: response without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reg_i.valid |=> ##[0:3] reg_o.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_i.valid |-> ##[1:ReadResponseCycles] reg_o.valid)
   else $error("kw_ctx: request without a response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_i.valid && hit_shadow && !reg_i.write && idle |-> ##ReadResponseCycles
+                   reg_o.valid && !reg_o.error)
+  else $error("kw_ctx: shadow read not answered %0d cycles after its request", ReadResponseCycles);
+
+  assert property (@(posedge clk) disable iff (!rst_n) readback_late_o == $past(
+      readback_o, LateStages
+  ))
+  else $error("kw_ctx: late readback request is not the request of %0d cycles before", LateStages);
+
+  // A read or a scan that follows a shadow write's response must see the write. The response
+  // leaves with shadow_o and the next request comes at least one cycle later, so no readback
+  // request is issued until the write has landed, and a write never overtakes a readback.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_o.valid |-> !readback_o.valid [* ShadowWriteEdges])
+  else $error("kw_ctx: readback request within %0d cycles of a shadow write", ShadowWriteEdges);
+
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_o.valid |-> !readback_busy)
+  else $error("kw_ctx: shadow write while a readback is in flight");
 
   for (genvar c = 0; c < 2; c++) begin : g_inflight_check
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -427,5 +482,10 @@ module kw_ctx
 
   assert property (@(posedge clk) disable iff (!rst_n) scan_done |-> state == CTX_SCANNING)
   else $error("kw_ctx: scan finished outside SCANNING");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_active || request_scan || scan_flight != '0 || beat_valid
+                   |-> state == CTX_SCANNING)
+  else $error("kw_ctx: scan request or beat outside SCANNING");
 
 endmodule

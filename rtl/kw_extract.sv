@@ -9,6 +9,7 @@ module kw_extract
     parameter type ctxs_t = logic,
     parameter type slot_t = logic,
     parameter type keyq_t = logic,
+    parameter type keyq_copies_t = logic,
     parameter type lsel_bus_t = logic,
     parameter type field_bus_t = logic,
     parameter type shw_t = logic,
@@ -34,9 +35,9 @@ module kw_extract
     output rbd_t readback_o,
 
     // Slot, key and lane selects at E2
-    output slot_t     slot_o,
-    output keyq_t     key_o,
-    output lsel_bus_t select_o,
+    output slot_t        slot_o,
+    output keyq_copies_t key_o,
+    output lsel_bus_t    select_o,
 
     // Field lanes at E3
     output field_bus_t   field_o,
@@ -235,6 +236,17 @@ module kw_extract
     end
   end
 
+  // Key request, copied for each group of CAM entries
+  keyq_t key_next;
+
+  always_comb begin
+    key_next = '0;
+    if (key_in) begin
+      key_next.valid = 1'b1;
+      key_next.key   = key_bytes;
+    end
+  end
+
   // Give each lane the one candidate of its half with its rank
   lsel_bus_t                                           select;
   gather_t   [SlotFieldLanes-1:0]                      gather;
@@ -296,12 +308,14 @@ module kw_extract
   assign overflow = OverflowWidth'(spill_count[0]) + OverflowWidth'(spill_count[1]);
 
   // Slot, key request and selects at E2
-  gather_t [SlotFieldLanes-1:0] gather_q;
+  gather_t      [SlotFieldLanes-1:0] gather_q;
+  (* keep *)
+  keyq_copies_t                      key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_o   <= '0;
-      key_o    <= '0;
+      key_q    <= '0;
       select_o <= '0;
       gather_q <= '0;
       count_o  <= '0;
@@ -322,16 +336,16 @@ module kw_extract
         slot_o.swap             <= split_i.swap;
         slot_o.no_model         <= split_i.no_model;
       end
-      key_o <= '0;
-      if (key_in) begin
-        key_o.valid <= 1'b1;
-        key_o.key   <= key_bytes;
+      for (int g = 0; g < InstrumentCopies; g++) begin
+        key_q[g] <= key_next;
       end
       select_o               <= select;
       gather_q               <= gather;
       count_o.field_overflow <= overflow;
     end
   end
+
+  assign key_o = key_q;
 
   logic [2*DataWidth-1:0] window_e2;
 
@@ -414,7 +428,7 @@ module kw_extract
 
   property p_marks_need_slot;
     @(posedge clk) disable iff (!rst_n)
-      (slot_o.outcome || slot_o.first || slot_o.last || key_o.valid || select_o != '0) |->
+      (slot_o.outcome || slot_o.first || slot_o.last || key_o[0].valid || select_o != '0) |->
         slot_o.valid;
   endproperty
   a_marks_need_slot :
@@ -435,10 +449,18 @@ module kw_extract
   assert property (p_entry_context);
 
   property p_key_known;
-    @(posedge clk) disable iff (!rst_n) key_o.valid |-> !slot_o.unknown_type && !slot_o.no_model;
+    @(posedge clk) disable iff (!rst_n) key_o[0].valid |-> !slot_o.unknown_type && !slot_o.no_model;
   endproperty
   a_key_known :
   assert property (p_key_known);
+
+  for (genvar g = 1; g < InstrumentCopies; g++) begin : g_key_copies
+    property p_key_copies_agree;
+      @(posedge clk) disable iff (!rst_n) key_o[g] == key_o[0];
+    endproperty
+    a_key_copies_agree :
+    assert property (p_key_copies_agree);
+  end
 
   for (genvar lane = 0; lane < SlotFieldLanes; lane++) begin : g_lane_order
     if (lane % HalfLanes != 0) begin : g_follow

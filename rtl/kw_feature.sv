@@ -10,6 +10,9 @@ module kw_feature
     parameter type words_t = logic,
     parameter type fmap_t = logic,
     parameter type flane_bus_t = logic,
+    parameter type fmap_copies_t = logic,
+    parameter type flane_copies_t = logic,
+    parameter type context_copies_t = logic,
     parameter type shw_t = logic,
     parameter type rbq_t = logic,
     parameter type rbd_t = logic,
@@ -36,8 +39,12 @@ module kw_feature
     input  rbq_t readback_i,
     output rbd_t readback_o,
 
-    output fmap_t        map_o,
-    output flane_bus_t   lane_o,
+    // Map and its context at E4, lanes and theirs at E5, one copy per comparator group
+    output fmap_copies_t    map_o,
+    output context_copies_t map_context_o,
+    output flane_copies_t   lane_o,
+    output context_copies_t lane_context_o,
+
     output slot_t        slot_o,
     output cnt_feature_t count_o
 );
@@ -339,14 +346,12 @@ module kw_feature
   // ------------------------------------------------------------------
   // E3 to E5: one instance per lane
 
-  logic        [SlotFeatureLanes-1:0]                            lane_valid_e4;
-  logic        [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e4;
-  logic        [    CFG.features-1:0]                            map_present_e4;
-  logic        [    CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_e4;
-  lane_cfg_t   [    CFG.features-1:0]                            slot_cfg;
-  logic        [SlotFeatureLanes-1:0]                            lane_valid_e5;
-  logic        [SlotFeatureLanes-1:0][    FeatureIndexWidth-1:0] lane_feature_e5;
-  logic signed [SlotFeatureLanes-1:0][         FeatureWidth-1:0] value_e5;
+  localparam int unsigned GroupCount = ComparatorCopies;
+
+  logic      [SlotFeatureLanes-1:0]                                          lane_valid_e4;
+  logic      [SlotFeatureLanes-1:0][FeatureIndexWidth-1:0]                   lane_feature_e4;
+  lane_cfg_t [    CFG.features-1:0]                                          slot_cfg;
+  logic      [SlotFeatureLanes-1:0][       GroupCount-1:0][FeatureWidth-1:0] value_e5;
 
   // Pick the slot's copy once for all lanes
   for (genvar f = 0; f < CFG.features; f++) begin : g_slot_cfg
@@ -369,6 +374,7 @@ module kw_feature
 
     kw_feature_lane #(
         .CFG       (CFG),
+        .COPIES    (GroupCount),
         .lane_cfg_t(lane_cfg_t),
         .words_t   (words_t)
     ) u_lane (
@@ -386,36 +392,73 @@ module kw_feature
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_e4 <= '0;
-      map_present_e4 <= '0;
-      lane_valid_e5 <= '0;
       slot_o <= '0;
     end else begin
       lane_valid_e4 <= lane_valid_e3;
-      map_present_e4 <= map_present_e3;
-      lane_valid_e5 <= lane_valid_e4;
       slot_o <= slot_i;
     end
   end
 
   always_ff @(posedge clk) begin
     lane_feature_e4 <= lane_feature_e3;
-    map_lane_e4 <= map_lane_e3;
-    lane_feature_e5 <= lane_feature_e4;
+  end
+
+  // ------------------------------------------------------------------
+  // Copies for the comparator groups
+
+  // The keep attribute stops synthesis from merging the copies, which share their inputs
+  (* keep *)
+  logic [GroupCount-1:0][CFG.features-1:0] map_present_e4;
+  (* keep *)
+  logic [GroupCount-1:0][CFG.features-1:0][FeatureLaneIndexWidth-1:0] map_lane_e4;
+  (* keep *)
+  logic [GroupCount-1:0] context_e4;
+  (* keep *)
+  logic [GroupCount-1:0][SlotFeatureLanes-1:0] lane_valid_e5;
+  (* keep *)
+  logic [GroupCount-1:0][SlotFeatureLanes-1:0][FeatureIndexWidth-1:0] lane_feature_e5;
+  (* keep *)
+  logic [GroupCount-1:0] context_e5;
+
+  // Register one copy per comparator group
+  for (genvar g = 0; g < GroupCount; g++) begin : g_group
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        map_present_e4[g] <= '0;
+        context_e4[g] <= 1'b0;
+        lane_valid_e5[g] <= '0;
+        context_e5[g] <= 1'b0;
+      end else begin
+        map_present_e4[g] <= map_present_e3;
+        context_e4[g] <= context_e3;
+        lane_valid_e5[g] <= lane_valid_e4;
+        context_e5[g] <= context_e4[g];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      map_lane_e4[g] <= map_lane_e3;
+      lane_feature_e5[g] <= lane_feature_e4;
+    end
+
+    // Assemble the copy of the group
+    for (genvar f = 0; f < CFG.features; f++) begin : g_map_out
+      assign map_o[g][f].present = map_present_e4[g][f];
+      assign map_o[g][f].lane = map_lane_e4[g][f];
+    end
+
+    for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_lane_out
+      assign lane_o[g][l].valid   = lane_valid_e5[g][l];
+      assign lane_o[g][l].feature = lane_feature_e5[g][l];
+      assign lane_o[g][l].value   = value_e5[l][g];
+    end
+
+    assign map_context_o[g]  = context_e4[g];
+    assign lane_context_o[g] = context_e5[g];
   end
 
   // ------------------------------------------------------------------
   // Outputs
-
-  for (genvar f = 0; f < CFG.features; f++) begin : g_map_out
-    assign map_o[f].present = map_present_e4[f];
-    assign map_o[f].lane = map_lane_e4[f];
-  end
-
-  for (genvar l = 0; l < SlotFeatureLanes; l++) begin : g_lane_out
-    assign lane_o[l].valid   = lane_valid_e5[l];
-    assign lane_o[l].feature = lane_feature_e5[l];
-    assign lane_o[l].value   = value_e5[l];
-  end
 
   assign count_o.feature_overflow = overflow_e3;
 
@@ -428,7 +471,7 @@ module kw_feature
 
     always_comb begin
       for (int f = 0; f < CFG.features; f++) begin
-        owners[f] = map_present_e4[f] && map_lane_e4[f] == FeatureLaneIndexWidth'(l);
+        owners[f] = map_present_e4[0][f] && map_lane_e4[0][f] == FeatureLaneIndexWidth'(l);
       end
     end
 
@@ -466,5 +509,18 @@ module kw_feature
 
   assert property (@(posedge clk) disable iff (!rst_n) !slot_counted |-> overflow == '0)
   else $error("overflow counted for a slot without a model or type");
+
+  // The context copies name the copy of the slot at their edge
+  for (genvar g = 0; g < GroupCount; g++) begin : g_context_check
+    a_map_context_follows_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_i.valid |-> context_e4[g] == slot_i.context_id)
+    else $error("map context copy %0d differs from the context of the E4 slot", g);
+
+    a_lane_context_follows_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_o.valid |-> context_e5[g] == slot_o.context_id)
+    else $error("lane context copy %0d differs from the context of the E5 slot", g);
+  end
 
 endmodule

@@ -4,6 +4,7 @@ module kw_feature_lane
   import kw_pkg::*;
 #(
     parameter kw_cfg_t CFG = KW_CFG,
+    parameter int unsigned COPIES = 1,
     parameter type lane_cfg_t = logic,
     parameter type words_t = logic,
     localparam int unsigned FeatureIndexWidth = kw_idx_w(CFG.features),
@@ -21,7 +22,8 @@ module kw_feature_lane
     // State words at E4
     input words_t words_i,
 
-    output logic signed [FeatureWidth-1:0] value_o
+    // Value at E5, one copy per comparator group
+    output logic [COPIES-1:0][FeatureWidth-1:0] value_o
 );
 
   localparam int unsigned WordIndexWidth = kw_idx_w(CFG.state_words);
@@ -100,10 +102,15 @@ module kw_feature_lane
   assign value_d = in_range ? shifted[FeatureWidth-1:0] :
       shifted[ResultWidth-1] ? FeatureMin : FeatureMax;
 
-  logic signed [FeatureWidth-1:0] value_e5;
+  // Register one copy per comparator group. The keep attribute stops synthesis from merging the
+  // copies, which share their input.
+  (* keep *)
+  logic [COPIES-1:0][FeatureWidth-1:0] value_e5;
 
-  always_ff @(posedge clk) begin
-    value_e5 <= value_d;
+  for (genvar g = 0; g < COPIES; g++) begin : g_copy
+    always_ff @(posedge clk) begin
+      value_e5[g] <= value_d;
+    end
   end
 
   assign value_o = value_e5;
@@ -111,10 +118,13 @@ module kw_feature_lane
   // ------------------------------------------------------------------
   // Assertions
 
-  // A value out of range leaves at the limit of its sign
-  assert property (@(posedge clk) disable iff (!rst_n) !in_range |=> value_e5 == ($past(
-      result[ResultWidth-1]
-  ) ? FeatureMin : FeatureMax))
-  else $error("kw_feature_lane: a value out of range did not saturate to its sign");
+  // A value out of range leaves at the limit of its sign in every copy
+  for (genvar g = 0; g < COPIES; g++) begin : g_saturate_check
+    assert property (@(posedge clk) disable iff (!rst_n) !in_range |=> value_e5[g] == ($past(
+        result[ResultWidth-1]
+    ) ? FeatureMin : FeatureMax))
+    else
+      $error("kw_feature_lane: a value out of range did not saturate to its sign in copy %0d", g);
+  end
 
 endmodule

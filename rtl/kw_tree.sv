@@ -5,6 +5,7 @@ module kw_tree
 #(
     parameter kw_cfg_t CFG = KW_CFG,
     parameter type slot_t = logic,
+    parameter type tslot_bus_t = logic,
     parameter type dirs_t = logic,
     parameter type score_t = logic,
     parameter type shw_t = logic,
@@ -14,8 +15,10 @@ module kw_tree
     input logic clk,
     input logic rst_n,
 
-    input slot_t slot_i,
-    input dirs_t dirs_i,
+    // Slot at E6, and the fields that reach every tree, one copy per tree
+    input slot_t      slot_i,
+    input tslot_bus_t tree_slot_i,
+    input dirs_t      dirs_i,
 
     input  shw_t shadow_i,
     input  rbq_t readback_i,
@@ -32,6 +35,8 @@ module kw_tree
   localparam int unsigned TreeSlots = (ImageWords - ImageLeafBase) / ImageLeafStride;
   localparam int unsigned TreeSlotWidth = $clog2(TreeSlots);
   localparam int unsigned WordsPerRead = 4;
+  localparam int unsigned LeafGroups = LeafSlots / WordsPerRead;
+  localparam int unsigned LeafGroupWidth = $clog2(LeafGroups);
 
   // Two guard bits hold the exact sum of 32 leaves and the bias
   localparam int unsigned SumWidth = ScoreWidth + 2;
@@ -64,11 +69,12 @@ module kw_tree
 
   localparam int unsigned CsaLevels = csa_levels();
 
-  // Decode the shadow write
-  logic                      write_leaf_region;
-  logic                      write_bias;
-  logic [ TreeSlotWidth-1:0] write_tree;
-  logic [LeafIndexWidth-1:0] write_leaf;
+  // Decode the shadow write once, for the tree copies
+  logic                                     write_leaf_region;
+  logic                                     write_bias;
+  logic [ TreeSlotWidth-1:0]                write_tree;
+  logic [LeafIndexWidth-1:0]                write_leaf;
+  logic [               1:0][CFG.trees-1:0] write_tree_hit;
 
   assign write_leaf_region = shadow_i.valid && (shadow_i.address >> $clog2(
       ImageLeafBase
@@ -77,10 +83,6 @@ module kw_tree
   assign write_tree = shadow_i.address[LeafIndexWidth+:TreeSlotWidth];
   assign write_leaf = shadow_i.address[LeafIndexWidth-1:0];
 
-  // Decode the tree and leaf once and combine the two selects at each entry
-  logic [1:0][CFG.trees-1:0] write_tree_hit;
-  logic [LeavesPerTree-1:0] write_leaf_hit;
-
   for (genvar c = 0; c < 2; c++) begin : g_write_copy
     for (genvar t = 0; t < CFG.trees; t++) begin : g_write_tree
       assign write_tree_hit[c][t] = write_leaf_region && shadow_i.copy == 1'(c) &&
@@ -88,33 +90,85 @@ module kw_tree
     end
   end
 
-  for (genvar l = 0; l < LeavesPerTree; l++) begin : g_write_leaf
-    assign write_leaf_hit[l] = write_leaf == LeafIndexWidth'(l);
+  // Read groups of four leaves
+  typedef leaf_t [WordsPerRead-1:0] leaf_group_t;
+  typedef leaf_group_t [LeafGroups-1:0] tree_groups_t;
+
+  // Decode the readback request once, for the tree copies
+  logic                      read_leaf_region;
+  logic                      read_bias;
+  logic [ TreeSlotWidth-1:0] read_tree;
+  logic [LeafGroupWidth-1:0] read_group;
+  logic [     CFG.trees-1:0] read_tree_hit;
+
+  assign read_leaf_region = readback_i.valid && (readback_i.address >> $clog2(
+      ImageLeafBase
+  )) == 1 && readback_i.address < ImageAddrWidth'(ImageWords);
+  assign read_bias = readback_i.valid &&
+      readback_i.address[ImageAddrWidth-1:2] == (ImageAddrWidth - 2)'(ImageBiasAddr >> 2);
+  assign read_tree = readback_i.address[LeafIndexWidth+:TreeSlotWidth];
+  assign read_group = readback_i.address[LeafIndexWidth-1:2];
+
+  for (genvar t = 0; t < CFG.trees; t++) begin : g_read_tree
+    assign read_tree_hit[t] = read_leaf_region && read_tree == TreeSlotWidth'(t);
   end
 
-  // Leaf and bias registers, two copies
-  leaf_image_t [1:0]                 leaf_image;
-  logic        [1:0][ScoreWidth-1:0] bias;
+  // Leaf registers of each tree, two copies, behind the tree's own copies of the shadow write and
+  // the readback request
+  leaf_image_t [          1:0] leaf_image;
+  leaf_group_t [CFG.trees-1:0] tree_answer;
 
-  for (genvar c = 0; c < 2; c++) begin : g_copy
-    logic signed [ScoreWidth-1:0] bias_q;
+  for (genvar t = 0; t < CFG.trees; t++) begin : g_tree
+    // The keep attribute stops synthesis from merging the copies of the trees, which share inputs
+    logic        [               1:0] write_q;
+    (* keep *)
+    logic        [LeafIndexWidth-1:0] write_leaf_q;
+    (* keep *)
+    leaf_t                            write_value_q;
+    logic        [ LeavesPerTree-1:0] write_leaf_hit;
+    logic                             read_q;
+    (* keep *)
+    logic                             read_copy_q;
+    (* keep *)
+    logic        [LeafGroupWidth-1:0] read_group_q;
+    leaf_group_t [               1:0] read_entries;
+    leaf_group_t                      answer_q;
 
-    always_ff @(posedge clk) begin
-      if (write_bias && shadow_i.copy == 1'(c)) begin
-        bias_q <= shadow_i.data[ScoreWidth-1:0];
+    // Register the tree's copies and its answer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q  <= '0;
+        read_q   <= 1'b0;
+        answer_q <= '0;
+      end else begin
+        write_q  <= {write_tree_hit[1][t], write_tree_hit[0][t]};
+        read_q   <= read_tree_hit[t];
+        answer_q <= read_q ? read_entries[read_copy_q] : '0;
       end
     end
 
-    assign bias[c] = bias_q;
+    always_ff @(posedge clk) begin
+      write_leaf_q  <= write_leaf;
+      write_value_q <= shadow_i.data[LeafWidth-1:0];
+      read_copy_q   <= readback_i.copy;
+      read_group_q  <= read_group;
+    end
 
-    for (genvar t = 0; t < CFG.trees; t++) begin : g_tree
+    // Decode the leaf
+    for (genvar l = 0; l < LeavesPerTree; l++) begin : g_write_leaf
+      assign write_leaf_hit[l] = write_leaf_q == LeafIndexWidth'(l);
+    end
+
+    for (genvar c = 0; c < 2; c++) begin : g_copy
+      tree_groups_t groups;
+
       for (genvar l = 0; l < LeafSlots; l++) begin : g_leaf
         if (l < LeavesPerTree) begin : g_slot
           leaf_t entry_q;
 
           always_ff @(posedge clk) begin
-            if (write_tree_hit[c][t] && write_leaf_hit[l]) begin
-              entry_q <= shadow_i.data[LeafWidth-1:0];
+            if (write_q[c] && write_leaf_hit[l]) begin
+              entry_q <= write_value_q;
             end
           end
 
@@ -123,7 +177,50 @@ module kw_tree
           assign leaf_image[c][t][l] = '0;
         end
       end
+
+      // Select the read group
+      assign groups = leaf_image[c][t];
+      assign read_entries[c] = groups[read_group_q];
     end
+
+    assign tree_answer[t] = answer_q;
+  end
+
+  // Bias registers, two copies, behind their own copies of the shadow write and readback request
+  logic        [           1:0]                 bias_write_q;
+  logic signed [ScoreWidth-1:0]                 bias_value_q;
+  logic                                         bias_read_q;
+  logic                                         bias_read_copy_q;
+  logic        [ScoreWidth-1:0]                 bias_answer_q;
+  logic        [           1:0][ScoreWidth-1:0] bias;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_write_q  <= '0;
+      bias_read_q   <= 1'b0;
+      bias_answer_q <= '0;
+    end else begin
+      bias_write_q  <= {write_bias && shadow_i.copy, write_bias && !shadow_i.copy};
+      bias_read_q   <= read_bias;
+      bias_answer_q <= bias_read_q ? bias[bias_read_copy_q] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bias_value_q     <= shadow_i.data[ScoreWidth-1:0];
+    bias_read_copy_q <= readback_i.copy;
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_bias
+    logic signed [ScoreWidth-1:0] bias_q;
+
+    always_ff @(posedge clk) begin
+      if (bias_write_q[c]) begin
+        bias_q <= bias_value_q;
+      end
+    end
+
+    assign bias[c] = bias_q;
   end
 
   // Walk each tree as a mux tree, leaves of the slot's context at the bottom
@@ -137,7 +234,8 @@ module kw_tree
     leaf_t [WalkPositions-1:0] walk;
 
     for (genvar l = 0; l < LeavesPerTree; l++) begin : g_leaf
-      assign walk[NodesPerTree+l] = slot_i.context_id ? leaf_image[1][t][l] : leaf_image[0][t][l];
+      assign walk[NodesPerTree+l] = tree_slot_i[t].context_id ? leaf_image[1][t][l] :
+          leaf_image[0][t][l];
     end
 
     for (genvar p = 0; p < NodesPerTree; p++) begin : g_node
@@ -279,48 +377,16 @@ module kw_tree
   assign score_o.buy = !buy_margin[SumWidth-1] || buy_floor_q;
   assign score_o.sell = sell_margin[SumWidth-1] || sell_ceiling_q;
 
-  // Read back four aligned words
-  localparam int unsigned Groups = LeafSlots / WordsPerRead;
-  localparam int unsigned GroupWidth = $clog2(Groups);
+  // Merge the tree answers, of which at most one is not zero
+  leaf_group_t read_leaves;
+  rbd_t        read_words;
 
-  typedef leaf_t [WordsPerRead-1:0] leaf_group_t;
-  typedef leaf_group_t [Groups-1:0] tree_groups_t;
-
-  logic                            read_leaf_region;
-  logic                            read_bias;
-  logic        [TreeSlotWidth-1:0] read_tree;
-  logic        [   GroupWidth-1:0] read_group;
-  leaf_group_t                     read_entries;
-  rbd_t                            read_words;
-
-  assign read_leaf_region = readback_i.valid && (readback_i.address >> $clog2(
-      ImageLeafBase
-  )) == 1 && readback_i.address < ImageAddrWidth'(ImageWords);
-  assign read_bias = readback_i.valid &&
-      readback_i.address[ImageAddrWidth-1:2] == (ImageAddrWidth - 2)'(ImageBiasAddr >> 2);
-  assign read_tree = readback_i.address[LeafIndexWidth+:TreeSlotWidth];
-  assign read_group = readback_i.address[LeafIndexWidth-1:2];
-
-  // Select the group in every tree, then the tree, then the copy
-  leaf_group_t [1:0][TreeSlots-1:0] tree_group;
-  leaf_group_t [1:0]                copy_group;
-
-  for (genvar c = 0; c < 2; c++) begin : g_read_copy
-    for (genvar t = 0; t < TreeSlots; t++) begin : g_read_tree
-      if (t < CFG.trees) begin : g_used
-        tree_groups_t groups;
-
-        assign groups = leaf_image[c][t];
-        assign tree_group[c][t] = groups[read_group];
-      end else begin : g_absent
-        assign tree_group[c][t] = '0;
-      end
+  always_comb begin
+    read_leaves = '0;
+    for (int t = 0; t < CFG.trees; t++) begin
+      read_leaves = read_leaves | tree_answer[t];
     end
-
-    assign copy_group[c] = tree_group[c][read_tree];
   end
-
-  assign read_entries = copy_group[readback_i.copy];
 
   // Place the leaves in the low half of each word and the bias in its own word
   localparam int unsigned BiasWord = ImageBiasAddr % WordsPerRead;
@@ -328,13 +394,10 @@ module kw_tree
   for (genvar k = 0; k < WordsPerRead; k++) begin : g_read_word
     logic [31:0] leaf_word;
 
-    assign leaf_word = read_leaf_region ? 32'($unsigned(read_entries[k])) : '0;
+    assign leaf_word = 32'($unsigned(read_leaves[k]));
 
     if (k == BiasWord) begin : g_bias
-      logic [31:0] bias_word;
-
-      assign bias_word = read_bias ? 32'(readback_i.copy ? bias[1] : bias[0]) : '0;
-      assign read_words[32*k+:32] = leaf_word | bias_word;
+      assign read_words[32*k+:32] = leaf_word | 32'(bias_answer_q);
     end else begin : g_leaf
       assign read_words[32*k+:32] = leaf_word;
     end
@@ -351,7 +414,7 @@ module kw_tree
   // Collect the fields this unit leaves unread
   logic unused_inputs;
 
-  assign unused_inputs = ^{shadow_i, readback_i};
+  assign unused_inputs = ^{tree_slot_i, shadow_i, readback_i};
 
   // Assertions
   // Follow each path from the root and check the leaf that the mux tree picked
@@ -370,14 +433,69 @@ module kw_tree
       end
     end
 
-    assign path_value = slot_i.context_id ? leaf_image[1][t][path_leaf] :
+    assign path_value = tree_slot_i[t].context_id ? leaf_image[1][t][path_leaf] :
         leaf_image[0][t][path_leaf];
 
     a_path_leaf :
     assert property (@(posedge clk) disable iff (!rst_n) slot_i.valid && slot_i.outcome |->
         leaf_pick[t] == path_value)
     else $error("kw_tree: tree %0d picked a leaf off its path", t);
+
+    // Check the tree's copies against their sources
+    a_tree_slot_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) tree_slot_i[t].valid == slot_i.valid &&
+        tree_slot_i[t].first == slot_i.first && tree_slot_i[t].parity == slot_i.parity &&
+        tree_slot_i[t].context_id == slot_i.context_id)
+    else $error("kw_tree: the slot copy of tree %0d differs from the slot", t);
+
+    a_write_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) g_tree[t].write_q == $past(
+        {write_tree_hit[1][t], write_tree_hit[0][t]}
+    ) && (g_tree[t].write_q == '0 || g_tree[t].write_leaf_q == $past(
+        write_leaf
+    ) && g_tree[t].write_value_q == $past(
+        shadow_i.data[LeafWidth-1:0]
+    )))
+    else $error("kw_tree: the shadow write copy of tree %0d differs from its source", t);
+
+    a_read_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) g_tree[t].read_q == $past(
+        read_tree_hit[t]
+    ) && (!g_tree[t].read_q || g_tree[t].read_copy_q == $past(
+        readback_i.copy
+    ) && g_tree[t].read_group_q == $past(
+        read_group
+    )))
+    else $error("kw_tree: the readback copy of tree %0d differs from its source", t);
+
+    a_answer_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !g_tree[t].read_q |=> tree_answer[t] == '0)
+    else $error("kw_tree: tree %0d answered without a readback request", t);
   end
+
+  a_write_one_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_tree_hit))
+  else $error("kw_tree: a shadow write selects more than one tree");
+
+  a_read_one_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({read_bias, read_tree_hit}))
+  else $error("kw_tree: a readback request selects more than one tree or the bias");
+
+  a_bias_write_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) bias_write_q == $past(
+      {write_bias && shadow_i.copy, write_bias && !shadow_i.copy}
+  ) && (bias_write_q == '0 || bias_value_q == $past(
+      shadow_i.data[ScoreWidth-1:0]
+  )))
+  else $error("kw_tree: the shadow write copy of the bias differs from its source");
+
+  a_bias_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) bias_read_q == $past(
+      read_bias
+  ) && (!bias_read_q || bias_read_copy_q == $past(
+      readback_i.copy
+  )))
+  else $error("kw_tree: the readback copy of the bias differs from its source");
 
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n) slot_o.valid && slot_o.outcome |-> $past(

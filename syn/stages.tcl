@@ -50,7 +50,7 @@ set kw_stage_map [subst -nocommands -nobackslashes {
                  live_q* tag_q* start_q* payload_ends_q* end_count_q*} {beat_o*}
   E1 kw_msgsplit {*} {split_o*}
   E1 kw_extract {*entry* u_table.*held_*} {}
-  E2 kw_extract {slot_o* key_o* select_o* gather_q* count_o*} {}
+  E2 kw_extract {slot_o* key_o*|key_q* select_o* gather_q* count_o*} {}
   E3 kw_extract {field_o*} {slot_o* key_o* select_o*}
   E3 kw_instcam {slot_o*} {}
   E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
@@ -60,17 +60,17 @@ set kw_stage_map [subst -nocommands -nobackslashes {
   E4 kw_extract {} {field_o*}
   E4 kw_instcam {} {slot_o*}
   E4 kw_state {words_* buy_q* sell_q* slot_q* capture_present_q* capture_value_q*} {}
-  E4 kw_feature {*_e4*} {map_o*}
+  E4 kw_feature {*_e4*} {map_o* map_context_o*}
   E5 kw_state {update_valid_q* update_index_q* update_mode_q* update_operand_q*
                update_carry_q*} {slot_o* words_o*}
   E5 kw_feature {*_e5* slot_o*} {}
   E5 kw_binner {$kw_binner_lane_selects map_present_q* g_feature*.lane*} {}
   E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
-  E6 kw_feature {} {lane_o* slot_o*}
-  E6 kw_binner {bin_present_q* g_feature*.bin* slot_o*} {}
+  E6 kw_feature {} {lane_o* lane_context_o* slot_o*}
+  E6 kw_binner {bin_present_q* g_feature*.bin* slot_o* tree_slot_q*|tree_slot_o*} {}
   E7 kw_state {written_valid_q* written_index_q* written_words_q* u_state_ram.*/wdata_in*
                u_state_ram.*/waddr_in* u_state_ram.*/wen_in} {}
-  E7 kw_binner {} {bin_o* slot_o*}
+  E7 kw_binner {} {bin_o* slot_o* tree_slot_o*}
   E7 kw_node {*bank_even_q* *bank_odd_q*} {}
   E7 kw_tree {csa_row*|leaf_q* slot_leaf_q*} {}
   E8 kw_tree {*sum_q* *carry_q* buy_floor_q* sell_ceiling_q* slot_o*} {}

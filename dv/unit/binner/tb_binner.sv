@@ -6,9 +6,10 @@ module tb_binner;
   // Class members read through handles and int loop indices look unused to the lint
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // The layout build's pool of 256 comparators keeps the build short. The top-level tests run the
-  // shipped pool of 1,024. For the same reason every loop carries unroll_disable, because Verilator
-  // would otherwise unroll the checks of 32 features at each of their call sites.
+  // The layout build's pool of 256 comparators keeps the build short, and its 8 comparator groups
+  // and 8 trees still give every broadcast several copies. The top-level tests run the shipped pool
+  // of 1,024. For the same reason every loop carries unroll_disable, because Verilator would
+  // otherwise unroll the checks of 32 features at each of their call sites.
   localparam kw_cfg_t CFG = KW_CFG_PNR;
   `include "kw_types.svh"
 
@@ -20,8 +21,14 @@ module tb_binner;
   localparam int HalfFeatureLanes = CFG.feature_lanes;
   localparam int Words = CFG.state_words;
   localparam int MaxRun = CFG.thresholds;
+  localparam int Groups = ComparatorCopies;
+  localparam int Trees = CFG.trees;
   localparam int Depth = 4;
   localparam int ErrorLimit = 10;
+
+  // Cycles from a shadow write to the first readback request that kw_ctx may issue. A write waits
+  // until every readback request in flight has been answered.
+  localparam int WriteToRead = 2;
 
   // Pool layouts
   localparam int LayoutRandom = 0;
@@ -40,6 +47,8 @@ module tb_binner;
   class slot_txn;
     int id;
     bit valid;
+    bit first;
+    bit parity;
     bit context_id;
     bit no_model;
     bit unknown_type;
@@ -59,6 +68,8 @@ module tb_binner;
     function new();
       id = 0;
       valid = 0;
+      first = 0;
+      parity = 0;
       context_id = 0;
       no_model = 0;
       unknown_type = 0;
@@ -80,83 +91,123 @@ module tb_binner;
       end
     endfunction
   endclass
+
+  // Shadow write or readback request, with the answer expected when the request is queued
+  class access_txn;
+    bit read;
+    int copy;
+    int unsigned address;
+    int unsigned data;
+    bit after_write;
+    int unsigned expected_feature[4];
+    int unsigned expected_binner[4];
+
+    function new();
+      read = 0;
+      copy = 0;
+      address = 0;
+      data = 0;
+      after_write = 0;
+      for (int k = 0; k < 4; k++) begin
+        expected_feature[k] = 0;
+        expected_binner[k]  = 0;
+      end
+    endfunction
+  endclass
   /* verilator lint_on DECLFILENAME */
 
   // ------------------------------------------------------------------
   // Clock, reset and units
 
-  logic         clk;
-  logic         rst_n;
+  logic            clk;
+  logic            rst_n;
 
-  slot_t        slot_early;
-  lsel_bus_t    select;
-  field_bus_t   fields;
-  slot_t        slot_state;
-  words_t       words;
-  shw_t         shadow;
-  rbq_t         readback;
-  rbd_t         readback_feature;
-  rbd_t         readback_binner;
-  fmap_t        feature_map;
-  flane_bus_t   feature_lanes;
-  slot_t        slot_feature;
-  cnt_feature_t count_feature;
-  slot_t        slot_binner;
-  fbin_bus_t    feature_bins;
+  slot_t           slot_early;
+  lsel_bus_t       select;
+  field_bus_t      fields;
+  slot_t           slot_state;
+  words_t          words;
+  shw_t            shadow;
+  rbq_t            readback;
+  rbq_t            readback_late;
+  rbd_t            readback_feature;
+  rbd_t            readback_binner;
+  fmap_copies_t    feature_map;
+  context_copies_t map_context;
+  flane_copies_t   feature_lanes;
+  context_copies_t lane_context;
+  slot_t           slot_feature;
+  cnt_feature_t    count_feature;
+  slot_t           slot_binner;
+  tslot_bus_t      tree_slot;
+  fbin_copies_t    feature_bins;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
   kw_feature #(
-      .CFG          (CFG),
-      .slot_t       (slot_t),
-      .lsel_bus_t   (lsel_bus_t),
-      .field_bus_t  (field_bus_t),
-      .words_t      (words_t),
-      .fmap_t       (fmap_t),
-      .flane_bus_t  (flane_bus_t),
-      .shw_t        (shw_t),
-      .rbq_t        (rbq_t),
-      .rbd_t        (rbd_t),
-      .cnt_feature_t(cnt_feature_t)
+      .CFG             (CFG),
+      .slot_t          (slot_t),
+      .lsel_bus_t      (lsel_bus_t),
+      .field_bus_t     (field_bus_t),
+      .words_t         (words_t),
+      .fmap_t          (fmap_t),
+      .flane_bus_t     (flane_bus_t),
+      .fmap_copies_t   (fmap_copies_t),
+      .flane_copies_t  (flane_copies_t),
+      .context_copies_t(context_copies_t),
+      .shw_t           (shw_t),
+      .rbq_t           (rbq_t),
+      .rbd_t           (rbd_t),
+      .cnt_feature_t   (cnt_feature_t)
   ) u_feature (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slot_early_i(slot_early),
-      .select_i    (select),
-      .field_i     (fields),
-      .slot_i      (slot_state),
-      .words_i     (words),
-      .shadow_i    (shadow),
-      .readback_i  (readback),
-      .readback_o  (readback_feature),
-      .map_o       (feature_map),
-      .lane_o      (feature_lanes),
-      .slot_o      (slot_feature),
-      .count_o     (count_feature)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_early_i  (slot_early),
+      .select_i      (select),
+      .field_i       (fields),
+      .slot_i        (slot_state),
+      .words_i       (words),
+      .shadow_i      (shadow),
+      .readback_i    (readback_late),
+      .readback_o    (readback_feature),
+      .map_o         (feature_map),
+      .map_context_o (map_context),
+      .lane_o        (feature_lanes),
+      .lane_context_o(lane_context),
+      .slot_o        (slot_feature),
+      .count_o       (count_feature)
   );
 
   kw_binner #(
-      .CFG        (CFG),
-      .slot_t     (slot_t),
-      .fmap_t     (fmap_t),
-      .flane_bus_t(flane_bus_t),
-      .fbin_bus_t (fbin_bus_t),
-      .shw_t      (shw_t),
-      .rbq_t      (rbq_t),
-      .rbd_t      (rbd_t)
+      .CFG             (CFG),
+      .slot_t          (slot_t),
+      .fmap_t          (fmap_t),
+      .flane_bus_t     (flane_bus_t),
+      .fbin_bus_t      (fbin_bus_t),
+      .fmap_copies_t   (fmap_copies_t),
+      .flane_copies_t  (flane_copies_t),
+      .context_copies_t(context_copies_t),
+      .tslot_t         (tslot_t),
+      .tslot_bus_t     (tslot_bus_t),
+      .fbin_copies_t   (fbin_copies_t),
+      .shw_t           (shw_t),
+      .rbq_t           (rbq_t),
+      .rbd_t           (rbd_t)
   ) u_binner (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .slot_map_i(slot_state),
-      .map_i     (feature_map),
-      .slot_i    (slot_feature),
-      .lane_i    (feature_lanes),
-      .shadow_i  (shadow),
-      .readback_i(readback),
-      .readback_o(readback_binner),
-      .slot_o    (slot_binner),
-      .bin_o     (feature_bins)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .map_i         (feature_map),
+      .map_context_i (map_context),
+      .slot_i        (slot_feature),
+      .lane_i        (feature_lanes),
+      .lane_context_i(lane_context),
+      .shadow_i      (shadow),
+      .readback_i    (readback),
+      .readback_o    (readback_binner),
+      .slot_o        (slot_binner),
+      .tree_slot_o   (tree_slot),
+      .bin_o         (feature_bins)
   );
 
   // ------------------------------------------------------------------
@@ -178,16 +229,18 @@ module tb_binner;
   int run_first[2][Features];
   int run_length[2][Features];
 
-  // Shadow writes waiting for the bus
-  int unsigned write_copy[$];
-  int unsigned write_address[$];
-  int unsigned write_data[$];
+  // Shadow writes and readback requests waiting for the bus, in order, and the requests in flight
+  access_txn accesses[$];
+  access_txn requests[ReadbackLatency];
+  int since_write;
 
   slot_txn pipe[Depth];
   int next_id;
   int errors;
   int slots_checked;
   int bins_checked;
+  int words_read;
+  int reads_after_write;
 
   // Coverage
   int cover_equal;
@@ -391,22 +444,77 @@ module tb_binner;
     end
   endfunction
 
+  function automatic void queue_write(int copy, int unsigned address, int unsigned data);
+    access_txn a;
+    a = new();
+    a.copy = copy;
+    a.address = address;
+    a.data = data;
+    accesses.push_back(a);
+  endfunction
+
   // Queue the whole image of one copy
   function automatic void queue_copy(int copy);
     /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
-      write_copy.push_back(copy);
-      write_address.push_back(ImageFeatureBase + 2 * f);
-      write_data.push_back(feature_cfg_word(copy, f));
-      write_copy.push_back(copy);
-      write_address.push_back(ImageFeatureBase + 2 * f + 1);
-      write_data.push_back(feat_offset[copy][f]);
+      queue_write(copy, ImageFeatureBase + 2 * f, feature_cfg_word(copy, f));
+      queue_write(copy, ImageFeatureBase + 2 * f + 1, feat_offset[copy][f]);
     end
     /*verilator unroll_disable*/
     for (int c = 0; c < Comparators; c++) begin
-      write_copy.push_back(copy);
-      write_address.push_back(ImagePoolBase + c);
-      write_data.push_back(pool_word(copy, c));
+      queue_write(copy, ImagePoolBase + c, pool_word(copy, c));
+    end
+  endfunction
+
+  // Words of one image address as the units store them, zero outside their ranges
+  function automatic int unsigned stored_feature_word(int copy, int unsigned address);
+    int f;
+    if (address < ImageFeatureBase || address >= ImageFeatureBase + 2 * Features) return 0;
+    f = (address - ImageFeatureBase) / 2;
+    return address[0] ? feat_offset[copy][f] : feature_cfg_word(copy, f) & 32'hC70F_000F;
+  endfunction
+
+  function automatic int unsigned stored_pool_word(int copy, int unsigned address);
+    if (address < ImagePoolBase || address >= ImagePoolBase + Comparators) return 0;
+    return pool_word(copy, address - ImagePoolBase) & 32'h9F1F_FFFF;
+  endfunction
+
+  // Queue a read of the four words around an address, expecting the image as queued so far
+  function automatic void queue_read(int copy, int unsigned address, bit after_write);
+    access_txn a;
+    a = new();
+    a.read = 1;
+    a.copy = copy;
+    a.address = address & ~32'd3;
+    a.after_write = after_write;
+    for (int k = 0; k < 4; k++) begin
+      a.expected_feature[k] = stored_feature_word(copy, a.address + k);
+      a.expected_binner[k]  = stored_pool_word(copy, a.address + k);
+    end
+    accesses.push_back(a);
+  endfunction
+
+  // Change one word of the model as a shadow write of it would
+  function automatic void model_write(int copy, int unsigned address, int unsigned data);
+    if (address >= ImagePoolBase && address < ImagePoolBase + Comparators) begin
+      int c;
+      c = address - ImagePoolBase;
+      pool_valid[copy][c] = data[31];
+      pool_feature[copy][c] = int'(data[24+:FeatureIndexWidth]);
+      pool_rank[copy][c] = int'(data[20:16]);
+      pool_threshold[copy][c] = int'($signed(data[15:0]));
+    end else if (address >= ImageFeatureBase && address < ImageFeatureBase + 2 * Features) begin
+      int f;
+      f = (address - ImageFeatureBase) / 2;
+      if (address[0]) begin
+        feat_offset[copy][f] = int'(data);
+      end else begin
+        feat_enable[copy][f] = data[31];
+        feat_state[copy][f]  = data[30];
+        feat_word[copy][f]   = int'(data[26:24]);
+        feat_desc[copy][f]   = int'(data[19:16]);
+        feat_shift[copy][f]  = int'(data[3:0]);
+      end
     end
   endfunction
 
@@ -536,6 +644,8 @@ module tb_binner;
     t = new();
     t.id = next_id++;
     t.valid = ($urandom_range(0, 15) != 0);
+    t.first = 1'($urandom_range(0, 1));
+    t.parity = 1'($urandom_range(0, 1));
     case (context_mask)
       1: t.context_id = 0;
       2: t.context_id = 1;
@@ -605,6 +715,8 @@ module tb_binner;
 
     if (state_txn != null) begin
       slot_state.valid = state_txn.valid;
+      slot_state.first = state_txn.first;
+      slot_state.parity = state_txn.parity;
       slot_state.context_id = state_txn.context_id;
       slot_state.no_model = state_txn.no_model;
       slot_state.unknown_type = state_txn.unknown_type;
@@ -612,14 +724,82 @@ module tb_binner;
       slot_state.hit = 1'b1;
       for (int w = 0; w < Words; w++) words[w] = state_txn.words[w];
     end
+  endtask
 
-    if (write_copy.size() > 0) begin
-      shadow.valid = 1'b1;
-      shadow.copy = 1'(write_copy.pop_front());
-      shadow.address = ImageAddrWidth'(write_address.pop_front());
-      shadow.data = write_data.pop_front();
-    end else begin
-      shadow = '0;
+  function automatic bit reads_in_flight();
+    for (int k = 0; k < ReadbackLatency; k++) begin
+      if (requests[k] != null) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Drive the next shadow write or readback request with the spacing that kw_ctx keeps, and the
+  // request of two cycles before to kw_feature
+  task automatic drive_access();
+    access_txn a;
+    shadow = '0;
+    readback = '0;
+    readback_late = '0;
+    for (int k = ReadbackLatency - 1; k > 0; k--) requests[k] = requests[k-1];
+    requests[0] = null;
+    since_write++;
+
+    if (accesses.size() > 0) begin
+      a = accesses[0];
+      if (a.read && since_write >= WriteToRead) begin
+        void'(accesses.pop_front());
+        readback.valid = 1'b1;
+        readback.copy = 1'(a.copy);
+        readback.address = ImageAddrWidth'(a.address);
+        requests[0] = a;
+      end else if (!a.read && !reads_in_flight()) begin
+        void'(accesses.pop_front());
+        shadow.valid = 1'b1;
+        shadow.copy = 1'(a.copy);
+        shadow.address = ImageAddrWidth'(a.address);
+        shadow.data = a.data;
+        since_write = 0;
+      end
+    end
+
+    a = requests[ReadbackLatency-1];
+    if (a != null) begin
+      readback_late.valid = 1'b1;
+      readback_late.copy = 1'(a.copy);
+      readback_late.address = ImageAddrWidth'(a.address);
+    end
+  endtask
+
+  // Check both answers to a request, or that both units stay silent
+  task automatic check_answer(access_txn a);
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 4; k++) begin
+      int unsigned expected_feature;
+      int unsigned expected_binner;
+      expected_feature = (a == null) ? 0 : a.expected_feature[k];
+      expected_binner  = (a == null) ? 0 : a.expected_binner[k];
+      if (readback_feature[32*k+:32] != expected_feature) begin
+        fail($sformatf(
+             "feature readback copy %0d word %h: %h, expected %h",
+             (a == null) ? -1 : a.copy,
+             (a == null) ? 0 : a.address + k,
+             readback_feature[32*k+:32],
+             expected_feature
+             ));
+      end
+      if (readback_binner[32*k+:32] != expected_binner) begin
+        fail($sformatf(
+             "binner readback copy %0d word %h: %h, expected %h",
+             (a == null) ? -1 : a.copy,
+             (a == null) ? 0 : a.address + k,
+             readback_binner[32*k+:32],
+             expected_binner
+             ));
+      end
+    end
+    if (a != null) begin
+      words_read += 4;
+      if (a.after_write) reads_after_write++;
     end
   endtask
 
@@ -633,26 +813,36 @@ module tb_binner;
   endtask
 
   task automatic check_map(slot_txn t);
+    bit context_id;
+    context_id = (t != null) && t.context_id;
     /*verilator unroll_disable*/
-    for (int f = 0; f < Features; f++) begin
-      bit present;
-      present = (t != null) && t.present[f];
-      if (feature_map[f].present != present) begin
-        fail($sformatf(
-             "slot %0d feature %0d map present %0b, expected %0b",
-             (t == null) ? -1 : t.id,
-             f,
-             feature_map[f].present,
-             present
-             ));
-      end else if (present && int'(feature_map[f].lane) != t.lane_of[f]) begin
-        fail($sformatf(
-             "slot %0d feature %0d in lane %0d, expected %0d",
-             t.id,
-             f,
-             feature_map[f].lane,
-             t.lane_of[f]
-             ));
+    for (int g = 0; g < Groups; g++) begin
+      if (map_context[g] != context_id) begin
+        fail($sformatf("map context copy %0d is %0b, expected %0b", g, map_context[g], context_id));
+      end
+      /*verilator unroll_disable*/
+      for (int f = 0; f < Features; f++) begin
+        bit present;
+        present = (t != null) && t.present[f];
+        if (feature_map[g][f].present != present) begin
+          fail($sformatf(
+               "slot %0d feature %0d map copy %0d present %0b, expected %0b",
+               (t == null) ? -1 : t.id,
+               f,
+               g,
+               feature_map[g][f].present,
+               present
+               ));
+        end else if (present && int'(feature_map[g][f].lane) != t.lane_of[f]) begin
+          fail($sformatf(
+               "slot %0d feature %0d map copy %0d in lane %0d, expected %0d",
+               t.id,
+               f,
+               g,
+               feature_map[g][f].lane,
+               t.lane_of[f]
+               ));
+        end
       end
     end
   endtask
@@ -683,64 +873,115 @@ module tb_binner;
     end
 
     /*verilator unroll_disable*/
-    for (int l = 0; l < FeatureLanes; l++) begin
-      if (feature_lanes[l].valid != valid[l]) begin
-        fail($sformatf("lane %0d valid %0b, expected %0b", l, feature_lanes[l].valid, valid[l]));
-      end else if (valid[l]) begin
-        int f;
-        logic signed [FeatureWidth-1:0] value;
-        f = feature[l];
-        value = feature_lanes[l].value;
-        if (int'(feature_lanes[l].feature) != f) begin
-          fail($sformatf("lane %0d feature %0d, expected %0d", l, feature_lanes[l].feature, f));
-        end else if (value != FeatureWidth'(t.value_of[f])) begin
-          fail($sformatf(
-               "slot %0d feature %0d value %0d, expected %0d", t.id, f, value, t.value_of[f]));
+    for (int g = 0; g < Groups; g++) begin
+      bit context_id;
+      context_id = (t != null) && t.context_id;
+      if (lane_context[g] != context_id) begin
+        fail($sformatf("lane context copy %0d is %0b, expected %0b", g, lane_context[g], context_id
+             ));
+      end
+      /*verilator unroll_disable*/
+      for (int l = 0; l < FeatureLanes; l++) begin
+        if (feature_lanes[g][l].valid != valid[l]) begin
+          fail(
+              $sformatf(
+              "lane %0d copy %0d valid %0b, expected %0b", l, g, feature_lanes[g][l].valid, valid[l]
+              ));
+        end else if (valid[l]) begin
+          int f;
+          logic signed [FeatureWidth-1:0] value;
+          f = feature[l];
+          value = feature_lanes[g][l].value;
+          if (int'(feature_lanes[g][l].feature) != f) begin
+            fail($sformatf(
+                 "lane %0d copy %0d feature %0d, expected %0d", l, g, feature_lanes[g][l].feature, f
+                 ));
+          end else if (value != FeatureWidth'(t.value_of[f])) begin
+            fail($sformatf(
+                 "slot %0d feature %0d copy %0d value %0d, expected %0d",
+                 t.id,
+                 f,
+                 g,
+                 value,
+                 t.value_of[f]
+                 ));
+          end
+          if (g == 0 && t.value_of[f] == 32767) cover_saturate_high++;
+          if (g == 0 && t.value_of[f] == -32768) cover_saturate_low++;
+          if (g == 0 && feat_state[t.context_id][f]) cover_state++;
         end
-        if (t.value_of[f] == 32767) cover_saturate_high++;
-        if (t.value_of[f] == -32768) cover_saturate_low++;
-        if (feat_state[t.context_id][f]) cover_state++;
       end
     end
   endtask
 
   task automatic check_bins(slot_txn t);
+    tslot_t expected_slot;
     if (slot_binner.valid != ((t != null) && t.valid)) begin
       fail($sformatf("binner slot valid %0b", slot_binner.valid));
     end else if (t != null && t.valid && int'(slot_binner.message_sequence) != t.id) begin
       fail($sformatf("binner slot %0d, expected %0d", slot_binner.message_sequence, t.id));
     end
 
+    // Every tree gets the valid, first, parity and context of the slot
+    expected_slot = '0;
+    if (t != null) begin
+      expected_slot.valid = t.valid;
+      expected_slot.first = t.first;
+      expected_slot.parity = t.parity;
+      expected_slot.context_id = t.context_id;
+    end
+    /*verilator unroll_disable*/
+    for (int tree = 0; tree < Trees; tree++) begin
+      if (tree_slot[tree] != expected_slot) begin
+        fail($sformatf(
+             "slot %0d tree %0d slot copy %b, expected %b",
+             (t == null) ? -1 : t.id,
+             tree,
+             tree_slot[tree],
+             expected_slot
+             ));
+      end
+    end
+
     /*verilator unroll_disable*/
     for (int f = 0; f < Features; f++) begin
       bit present;
-      present = (t != null) && t.present[f];
-      if (feature_bins[f].present != present) begin
-        fail($sformatf(
-             "feature %0d bin present %0b, expected %0b", f, feature_bins[f].present, present));
-      end else if (!present && feature_bins[f].bin != '0) begin
-        fail($sformatf("missing feature %0d has bin %0d", f, feature_bins[f].bin));
-      end else if (present) begin
-        int copy;
-        int value;
-        int expected;
-        int first;
-        int length;
-        copy = int'(t.context_id);
-        value = t.value_of[f];
-        expected = expected_bin(copy, f, value);
-        bins_checked++;
-        if (int'(feature_bins[f].bin) != expected) begin
+      int expected;
+      present  = (t != null) && t.present[f];
+      expected = present ? expected_bin(int'(t.context_id), f, t.value_of[f]) : 0;
+
+      // Compare the bin of every tree
+      /*verilator unroll_disable*/
+      for (int tree = 0; tree < Trees; tree++) begin
+        if (feature_bins[tree][f].present != present) begin
           fail($sformatf(
-               "slot %0d context %0d feature %0d value %0d bin %0d, expected %0d",
-               t.id,
-               copy,
+               "feature %0d tree %0d bin present %0b, expected %0b",
                f,
-               value,
-               feature_bins[f].bin,
+               tree,
+               feature_bins[tree][f].present,
+               present
+               ));
+        end else if (int'(feature_bins[tree][f].bin) != expected) begin
+          fail($sformatf(
+               "slot %0d feature %0d tree %0d value %0d bin %0d, expected %0d",
+               (t == null) ? -1 : t.id,
+               f,
+               tree,
+               present ? t.value_of[f] : 0,
+               feature_bins[tree][f].bin,
                expected
                ));
         end
+      end
+
+      if (present) begin
+        int copy;
+        int value;
+        int first;
+        int length;
+        copy  = int'(t.context_id);
+        value = t.value_of[f];
+        bins_checked++;
 
         // Coverage of the cases that matter at a run boundary
         first  = run_first[copy][f];
@@ -775,21 +1016,24 @@ module tb_binner;
       check_map(pipe[1]);
       check_lanes(pipe[2]);
       check_bins(pipe[3]);
+      check_answer(requests[ReadbackLatency-1]);
       if (pipe[3] != null) slots_checked++;
     end
     for (int s = Depth - 1; s > 0; s--) pipe[s] = pipe[s-1];
     pipe[0] = next;
     drive(pipe[0], pipe[1], pipe[2]);
+    drive_access();
   endtask
 
   // Step with fresh slots (or empty ones for a negative mask) count times, or until the shadow
-  // writes are out for a negative count, then drain the pipeline if asked to
+  // writes and readback requests are out and answered for a negative count, then drain the
+  // pipeline if asked to
   task automatic advance(int count, int context_mask, bit drain);
     int done;
     int empty;
     done  = 0;
     empty = drain ? Depth + 1 : 0;
-    while ((count < 0) ? write_copy.size() > 0 : done < count) begin
+    while ((count < 0) ? accesses.size() > 0 || reads_in_flight() : done < count) begin
       // Idle gaps now and then
       if (context_mask >= 0 && $urandom_range(0, 9) != 0) step(make_slot(context_mask));
       else step(null);
@@ -801,15 +1045,12 @@ module tb_binner;
     end
   endtask
 
-  // Read back both copies and check every owned word and a few foreign ones
-  task automatic check_readback();
+  // Read back both copies, every owned word and a few foreign ones, one request per cycle
+  function automatic void queue_readback();
     int unsigned addresses[$];
-    int unsigned expected_feature;
-    int unsigned expected_binner;
-    int checked;
 
     for (int a = ImageFeatureBase; a < ImageFeatureBase + 2 * Features; a += 4)
-      addresses.push_back(a);
+    addresses.push_back(a);
     for (int a = ImagePoolBase; a < ImagePoolBase + Comparators; a += 4) addresses.push_back(a);
     addresses.push_back(ImageBiasAddr);
     addresses.push_back(0);
@@ -817,56 +1058,27 @@ module tb_binner;
     addresses.push_back(ImageLeafBase);
     addresses.push_back(ImageWords - 4);
 
-    checked = 0;
     /*verilator unroll_disable*/
     for (int copy = 0; copy < 2; copy++) begin
       /*verilator unroll_disable*/
-      foreach (addresses[i]) begin
-        @(negedge clk);
-        readback.valid = 1'b1;
-        readback.copy = 1'(copy);
-        readback.address = ImageAddrWidth'(addresses[i]);
-        @(negedge clk);
-        readback = '0;
-        /*verilator unroll_disable*/
-        for (int k = 0; k < 4; k++) begin
-          int unsigned address;
-          address = addresses[i] + k;
-          expected_feature = 0;
-          expected_binner = 0;
-          if (address >= ImageFeatureBase && address < ImageFeatureBase + 2 * Features) begin
-            int f;
-            f = (address - ImageFeatureBase) / 2;
-            expected_feature = address[0] ? feat_offset[copy][f] :
-                feature_cfg_word(copy, f) & 32'hC70F_000F;
-          end
-          if (address >= ImagePoolBase && address < ImagePoolBase + Comparators) begin
-            expected_binner = pool_word(copy, address - ImagePoolBase) & 32'h9F1F_FFFF;
-          end
-          if (readback_feature[32*k+:32] != expected_feature) begin
-            fail($sformatf(
-                 "feature readback copy %0d word %h: %h, expected %h",
-                 copy,
-                 address,
-                 readback_feature[32*k+:32],
-                 expected_feature
-                 ));
-          end
-          if (readback_binner[32*k+:32] != expected_binner) begin
-            fail($sformatf(
-                 "binner readback copy %0d word %h: %h, expected %h",
-                 copy,
-                 address,
-                 readback_binner[32*k+:32],
-                 expected_binner
-                 ));
-          end
-          checked++;
-        end
-      end
+      foreach (addresses[i]) queue_read(copy, addresses[i], 1'b0);
     end
-    $display("readback: %0d words checked", checked);
-  endtask
+  endfunction
+
+  // Write random words of one copy, each read back as early as kw_ctx allows
+  function automatic void queue_rewrites(int copy, int count);
+    /*verilator unroll_disable*/
+    for (int i = 0; i < count; i++) begin
+      int unsigned address;
+      int unsigned data;
+      address = ($urandom_range(0, 3) == 0) ? ImageFeatureBase +
+          $urandom_range(0, 2 * Features - 1) : ImagePoolBase + $urandom_range(0, Comparators - 1);
+      data = $urandom;
+      model_write(copy, address, data);
+      queue_write(copy, address, data);
+      queue_read(copy, address, 1'b1);
+    end
+  endfunction
 
   task automatic load(int copy, int setup, int layout);
     build_features(copy, setup);
@@ -886,29 +1098,45 @@ module tb_binner;
   task automatic reset_in_traffic();
     slot_txn t;
     @(negedge clk);
+    if (accesses.size() > 0) $fatal(1, "reset with shadow writes or readback requests queued");
     rst_n = 1'b0;
     for (int s = 0; s < Depth; s++) pipe[s] = null;
+    for (int k = 0; k < ReadbackLatency; k++) requests[k] = null;
     drive(null, null, null);
+    drive_access();
     #1;
     if (slot_feature.valid || slot_binner.valid || count_feature.feature_overflow != '0 ||
-        readback_feature != '0 || readback_binner != '0) begin
+        readback_feature != '0 || readback_binner != '0 || tree_slot != '0) begin
       fail("outputs not cleared by reset");
     end
     /*verilator unroll_disable*/
-    for (int f = 0; f < Features; f++) begin
-      if (feature_map[f].present || feature_bins[f].present) fail("feature present during reset");
+    for (int g = 0; g < Groups; g++) begin
+      if (map_context[g] || lane_context[g]) fail("context copy set during reset");
+      /*verilator unroll_disable*/
+      for (int f = 0; f < Features; f++) begin
+        if (feature_map[g][f].present) fail("feature present during reset");
+      end
+      /*verilator unroll_disable*/
+      for (int l = 0; l < FeatureLanes; l++) begin
+        if (feature_lanes[g][l].valid) fail("lane valid during reset");
+      end
     end
     /*verilator unroll_disable*/
-    for (int l = 0; l < FeatureLanes; l++) begin
-      if (feature_lanes[l].valid) fail("lane valid during reset");
+    for (int tree = 0; tree < Trees; tree++) begin
+      /*verilator unroll_disable*/
+      for (int f = 0; f < Features; f++) begin
+        if (feature_bins[tree][f] != '0) fail("bin set during reset");
+      end
     end
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
 
-    // Drive a slot in the first cycle after reset
+    // Drive a slot and a readback request in the first cycle after reset
     t = make_slot(0);
     pipe[0] = t;
     drive(pipe[0], null, null);
+    queue_read(0, ImagePoolBase, 1'b0);
+    drive_access();
   endtask
 
   // ------------------------------------------------------------------
@@ -922,6 +1150,7 @@ module tb_binner;
   localparam int ActionTraffic = 5;
   localparam int ActionReset = 6;
   localparam int ActionReport = 7;
+  localparam int ActionRewrite = 8;
 
   typedef struct {
     int    action;
@@ -963,10 +1192,14 @@ module tb_binner;
     errors = 0;
     slots_checked = 0;
     bins_checked = 0;
+    words_read = 0;
+    reads_after_write = 0;
+    since_write = WriteToRead;
     for (int s = 0; s < Depth; s++) pipe[s] = null;
+    for (int k = 0; k < ReadbackLatency; k++) requests[k] = null;
     rst_n = 1'b0;
     drive(null, null, null);
-    readback = '0;
+    drive_access();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1011,7 +1244,16 @@ module tb_binner;
     command(ActionReset);
     command(ActionRun, 200, 0);
     command(ActionReadback);
-    command(ActionReport, 7);
+    phase(8, "words read back as soon as written, under traffic on the other copy");
+    command(ActionRewrite, 1, 300, 1);
+    command(ActionLoad, 1, SetupRandom, LayoutEnds);
+    command(ActionFlush);
+    command(ActionRewrite, 0, 300, 2);
+    command(ActionLoad, 0, SetupRandom, LayoutRandom);
+    command(ActionFlush);
+    command(ActionReadback);
+    command(ActionRun, 2000, 0);
+    command(ActionReport, 8);
 
     /*verilator unroll_disable*/
     foreach (script[i]) begin
@@ -1022,7 +1264,14 @@ module tb_binner;
         end
         ActionLoad: load(script[i].first, script[i].second, script[i].third);
         ActionFlush: advance(-1, -1, 1'b1);
-        ActionReadback: check_readback();
+        ActionReadback: begin
+          queue_readback();
+          advance(-1, 0, 1'b1);
+        end
+        ActionRewrite: begin
+          queue_rewrites(script[i].first, script[i].second);
+          advance(-1, script[i].third, 1'b1);
+        end
         ActionRun: advance(script[i].first, script[i].second, 1'b1);
         ActionTraffic: advance(script[i].first, script[i].second, 1'b0);
         ActionReset: reset_in_traffic();
@@ -1050,6 +1299,9 @@ module tb_binner;
     for (int l = 0; l < FeatureLanes; l++) begin
       if (cover_lane[l] == 0) $fatal(1, "feature lane %0d never carried a bin", l);
     end
+    $display("readback: %0d words checked, %0d reads right after their write", words_read,
+             reads_after_write);
+    if (words_read == 0 || reads_after_write == 0) $fatal(1, "readback not exercised");
     if (errors > 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;

@@ -36,49 +36,51 @@ module tb_ctx;
   always #5 clk = ~clk;
 
   // AXI4-Lite master side
-  logic                             s_axil_awvalid = 1'b0;
-  logic                             s_axil_awready;
-  logic         [AxilAddrWidth-1:0] s_axil_awaddr = '0;
-  logic         [              2:0] s_axil_awprot = '0;
-  logic                             s_axil_wvalid = 1'b0;
-  logic                             s_axil_wready;
-  logic         [AxilDataWidth-1:0] s_axil_wdata = '0;
-  logic         [              3:0] s_axil_wstrb = '0;
-  logic                             s_axil_bvalid;
-  logic                             s_axil_bready = 1'b0;
-  logic         [              1:0] s_axil_bresp;
-  logic                             s_axil_arvalid = 1'b0;
-  logic                             s_axil_arready;
-  logic         [AxilAddrWidth-1:0] s_axil_araddr = '0;
-  logic         [              2:0] s_axil_arprot = '0;
-  logic                             s_axil_rvalid;
-  logic                             s_axil_rready = 1'b0;
-  logic         [AxilDataWidth-1:0] s_axil_rdata;
-  logic         [              1:0] s_axil_rresp;
-  logic                             irq;
+  logic                               s_axil_awvalid = 1'b0;
+  logic                               s_axil_awready;
+  logic           [AxilAddrWidth-1:0] s_axil_awaddr = '0;
+  logic           [              2:0] s_axil_awprot = '0;
+  logic                               s_axil_wvalid = 1'b0;
+  logic                               s_axil_wready;
+  logic           [AxilDataWidth-1:0] s_axil_wdata = '0;
+  logic           [              3:0] s_axil_wstrb = '0;
+  logic                               s_axil_bvalid;
+  logic                               s_axil_bready = 1'b0;
+  logic           [              1:0] s_axil_bresp;
+  logic                               s_axil_arvalid = 1'b0;
+  logic                               s_axil_arready;
+  logic           [AxilAddrWidth-1:0] s_axil_araddr = '0;
+  logic           [              2:0] s_axil_arprot = '0;
+  logic                               s_axil_rvalid;
+  logic                               s_axil_rready = 1'b0;
+  logic           [AxilDataWidth-1:0] s_axil_rdata;
+  logic           [              1:0] s_axil_rresp;
+  logic                               irq;
 
   // Nets between the units and the stand-ins
-  gcfg_t                            global_config;
-  regq_t                            context_request;
-  regd_t                            context_response;
-  shw_t                             shadow_write;
-  rbq_t                             readback_request;
-  rbd_t                             readback_bus          [Units];
-  ctxs_t                            context_state;
-  acc_t                             accept;
-  ret_t                             retire;
-  commit_t                          cam_commit;
-  camq_t                            cam_query;
-  camd_t                            cam_data;
-  actw_t                            act_write;
-  actq_t                            act_query;
-  actd_t                            act_data;
-  cnt_ingress_t                     count_ingress = '0;
-  cnt_split_t                       count_split = '0;
-  cnt_extract_t                     count_extract = '0;
-  cnt_feature_t                     count_feature = '0;
-  cnt_align_t                       count_align = '0;
-  cnt_ctx_t                         count_ctx;
+  gcfg_t                              global_config;
+  regq_t                              context_request;
+  regd_t                              context_response;
+  shw_t                               shadow_write;
+  rbq_t                               readback_request;
+  rbq_t                               readback_late;
+  rbd_t                               readback_bus          [Units];
+  ctxs_t                              context_state;
+  acc_t                               accept;
+  ret_t                               retire;
+  commit_t                            cam_commit;
+  commit_copies_t                     cam_commit_copies;
+  camq_t                              cam_query;
+  camd_t                              cam_data;
+  actw_t                              act_write;
+  actq_t                              act_query;
+  actd_t                              act_data;
+  cnt_ingress_t                       count_ingress = '0;
+  cnt_split_t                         count_split = '0;
+  cnt_extract_t                       count_extract = '0;
+  cnt_feature_t                       count_feature = '0;
+  cnt_align_t                         count_align = '0;
+  cnt_ctx_t                           count_ctx;
 
   kw_reset_sync u_reset_sync (
       .clk    (clk),
@@ -87,22 +89,23 @@ module tb_ctx;
   );
 
   kw_csr #(
-      .CFG          (CFG),
-      .gcfg_t       (gcfg_t),
-      .regq_t       (regq_t),
-      .regd_t       (regd_t),
-      .commit_t     (commit_t),
-      .camq_t       (camq_t),
-      .camd_t       (camd_t),
-      .actw_t       (actw_t),
-      .actq_t       (actq_t),
-      .actd_t       (actd_t),
-      .cnt_ingress_t(cnt_ingress_t),
-      .cnt_split_t  (cnt_split_t),
-      .cnt_extract_t(cnt_extract_t),
-      .cnt_feature_t(cnt_feature_t),
-      .cnt_align_t  (cnt_align_t),
-      .cnt_ctx_t    (cnt_ctx_t)
+      .CFG            (CFG),
+      .gcfg_t         (gcfg_t),
+      .regq_t         (regq_t),
+      .regd_t         (regd_t),
+      .commit_t       (commit_t),
+      .commit_copies_t(commit_copies_t),
+      .camq_t         (camq_t),
+      .camd_t         (camd_t),
+      .actw_t         (actw_t),
+      .actq_t         (actq_t),
+      .actd_t         (actd_t),
+      .cnt_ingress_t  (cnt_ingress_t),
+      .cnt_split_t    (cnt_split_t),
+      .cnt_extract_t  (cnt_extract_t),
+      .cnt_feature_t  (cnt_feature_t),
+      .cnt_align_t    (cnt_align_t),
+      .cnt_ctx_t      (cnt_ctx_t)
   ) u_csr (
       .clk            (clk),
       .rst_n          (reset_n),
@@ -129,6 +132,7 @@ module tb_ctx;
       .ctx_reg_o      (context_request),
       .ctx_reg_i      (context_response),
       .commit_o       (cam_commit),
+      .cam_commit_o   (cam_commit_copies),
       .cam_query_o    (cam_query),
       .cam_data_i     (cam_data),
       .act_write_o    (act_write),
@@ -163,6 +167,7 @@ module tb_ctx;
       .reg_o             (context_response),
       .shadow_o          (shadow_write),
       .readback_o        (readback_request),
+      .readback_late_o   (readback_late),
       .readback_extract_i(readback_bus[UnitExtract]),
       .readback_state_i  (readback_bus[UnitState]),
       .readback_feature_i(readback_bus[UnitFeature]),
@@ -213,36 +218,115 @@ module tb_ctx;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Model store stand-ins: two copies, written by shadow writes, read back one cycle later
+  // Model store stand-ins: two copies, each written at the second edge after its shadow write, the
+  // latest the bus allows. kw_binner, kw_node and kw_tree read their entries in the cycle of the
+  // request and answer ReadbackLatency cycles after it. The other units read in the cycle of the
+  // late request and answer in the next cycle.
 
-  logic [31:0] store[2][ImageWords];
-  int unsigned shadow_writes_seen = 0;
+  localparam int unsigned LateStages = ReadbackLatency - 1;
+  localparam int unsigned ShadowWriteEdges = 2;
+  localparam int unsigned ShadowReadCycles = ReadbackLatency + 2;
 
-  always @(posedge clk) begin
-    if (shadow_write.valid) begin
-      store[shadow_write.copy][shadow_write.address] = shadow_write.data &
-          image_mask(int'(shadow_write.address));
-      shadow_writes_seen++;
+  logic        [31:0] store                  [    2][ImageWords];
+  shw_t               shadow_write_q;
+  rbd_t               answer_pipe            [Units][LateStages];
+  int unsigned        shadow_writes_seen = 0;
+
+  function automatic bit reads_through_copies(int unsigned unit);
+    return unit == UnitBinner || unit == UnitNode || unit == UnitTree;
+  endfunction
+
+  function automatic rbd_t store_answer(int unsigned unit, rbq_t request);
+    rbd_t answer;
+    answer = '0;
+    if (request.valid) begin
+      for (int j = 0; j < 4; j++) begin
+        int unsigned word;
+        word = int'(request.address) + j;
+        if (image_owner(word) == unit) answer[32*j+:32] = store[request.copy][word];
+      end
+    end
+    return answer;
+  endfunction
+
+  always @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      shadow_write_q = '0;
+      for (int u = 0; u < Units; u++) begin
+        readback_bus[u] <= '0;
+        for (int k = 0; k < LateStages; k++) answer_pipe[u][k] = '0;
+      end
+    end else begin
+      // Answer from the entries as they stood in the cycle of the request
+      for (int u = 0; u < Units; u++) begin
+        if (reads_through_copies(u)) begin
+          readback_bus[u] <= answer_pipe[u][LateStages-1];
+          for (int k = LateStages - 1; k > 0; k--) answer_pipe[u][k] = answer_pipe[u][k-1];
+          answer_pipe[u][0] = store_answer(u, readback_request);
+        end else begin
+          readback_bus[u] <= store_answer(u, readback_late);
+        end
+      end
+
+      // Store the write of the previous cycle
+      if (shadow_write_q.valid) begin
+        store[shadow_write_q.copy][shadow_write_q.address] = shadow_write_q.data &
+            image_mask(int'(shadow_write_q.address));
+      end
+      shadow_write_q = shadow_write;
+      if (shadow_write.valid) shadow_writes_seen++;
     end
   end
 
-  for (genvar u = 0; u < Units; u++) begin : g_readback
-    always @(posedge clk or negedge reset_n) begin
-      if (!reset_n) begin
-        readback_bus[u] <= '0;
-      end else begin
-        rbd_t answer;
-        answer = '0;
-        if (readback_request.valid) begin
-          for (int j = 0; j < 4; j++) begin
-            int unsigned word;
-            word = int'(readback_request.address) + j;
-            if (image_owner(word) == u) begin
-              answer[32*j+:32] = store[readback_request.copy][word];
-            end
-          end
+  // ---------------------------------------------------------------------------------------------
+  // Bus timing of the context controller: the late request, the order of shadow writes and
+  // readback requests, and the response time of each access
+
+  rbq_t        request_history                 [LateStages];
+  longint      bus_cycle = 0;
+  longint      last_shadow_write = -1000;
+  longint      request_cycle = 0;
+  bit          request_shadow_read = 1'b0;
+  int unsigned shadow_reads_timed = 0;
+  int unsigned closest_read_after_write = 1000;
+
+  always @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      for (int k = 0; k < LateStages; k++) request_history[k] = '0;
+      last_shadow_write = -1000;
+    end else begin
+      bus_cycle++;
+      if (readback_late !== request_history[LateStages-1]) begin
+        $fatal(1, "late readback request is not the request of %0d cycles before", LateStages);
+      end
+      for (int k = LateStages - 1; k > 0; k--) request_history[k] = request_history[k-1];
+      request_history[0] = readback_request;
+
+      if (shadow_write.valid) last_shadow_write = bus_cycle;
+      if (readback_request.valid) begin
+        if (bus_cycle - last_shadow_write < longint'(ShadowWriteEdges)) begin
+          $fatal(1, "readback request %0d cycles after a shadow write",
+                 bus_cycle - last_shadow_write);
         end
-        readback_bus[u] <= answer;
+        if (bus_cycle - last_shadow_write < longint'(closest_read_after_write)) begin
+          closest_read_after_write = 32'(bus_cycle - last_shadow_write);
+        end
+      end
+
+      if (context_request.valid) begin
+        request_cycle = bus_cycle;
+        request_shadow_read = !context_request.write
+            && context_request.address >= RegShadowBase
+            && 32'(context_request.address) < 32'(RegShadowBase) + 4 * ImageWords;
+      end
+      if (context_response.valid) begin
+        longint expected;
+        expected = (request_shadow_read && !context_response.error) ? longint'(ShadowReadCycles) : 64'd1;
+        if (bus_cycle - request_cycle != expected) begin
+          $fatal(1, "context response %0d cycles after its request, expected %0d",
+                 bus_cycle - request_cycle, expected);
+        end
+        if (request_shadow_read && !context_response.error) shadow_reads_timed++;
       end
     end
   end
@@ -347,7 +431,10 @@ module tb_ctx;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Live table stand-ins
+  // Live table stand-ins: the CAM answers a query a fixed three cycles later, INST_ACT after a
+  // random delay
+
+  localparam int unsigned CamReadCycles = 3;
 
   logic        [      KeyWidth-1:0] cam_key             [CFG.instruments];
   logic                             cam_valid           [CFG.instruments];
@@ -369,6 +456,9 @@ module tb_ctx;
       cam_wait = -1;
       act_wait = -1;
     end else begin
+      for (int g = 0; g < InstrumentCopies; g++) begin
+        if (cam_commit_copies[g] !== cam_commit) $fatal(1, "CAM commit copy %0d differs", g);
+      end
       if (cam_commit.valid) begin
         cam_key[cam_commit.index]   = cam_commit.key;
         cam_valid[cam_commit.index] = cam_commit.key_valid;
@@ -382,11 +472,11 @@ module tb_ctx;
         act_writes_seen++;
       end
 
-      // Answer queries after a random delay
+      // Answer queries
       cam_data.valid <= 1'b0;
       act_data.valid <= 1'b0;
       if (cam_query.valid) begin
-        cam_wait  = $urandom_range(3);
+        cam_wait  = CamReadCycles - 1;
         cam_index = cam_query.index;
       end
       if (cam_wait == 0) begin
@@ -1228,6 +1318,70 @@ module tb_ctx;
     read_expect(RegInstActBase + 18'(8 * 255 + 4), 32'h001F_FFFF, Okay);
   endtask
 
+  // Write a shadow word and read it back with the read held behind the write, so that the read
+  // starts as soon as the write's response returns
+  task automatic write_then_read(input int unsigned word, input logic [31:0] value);
+    logic [AxilAddrWidth-1:0] address;
+    address = RegShadowBase + 18'(4 * word);
+    fork
+      post_write(address, value, 0, 0);
+      post_read(address);
+    join
+    image[!model_active][word] = value & image_mask(word);
+    take_write_response(0, Okay);
+    take_read_response(0, image[!model_active][word], Okay);
+  endtask
+
+  task automatic test_write_then_read();
+    int unsigned words[7];
+    words = '{
+        ImageTypeBase + ImageTypeStride + 3,
+        ImageTypeBase + ImageTypeUpdateBase + 2,
+        ImageFeatureBase + 5,
+        ImageBiasAddr,
+        ImagePoolBase + 9,
+        ImageNodeBase + ImageNodeStride + 4,
+        ImageLeafBase + ImageLeafStride * (CFG.trees - 1) + 63
+    };
+    $display("[%0t] shadow reads right behind shadow writes, one word of each unit", $time);
+    foreach (words[i]) begin
+      logic [31:0] old_value;
+      old_value = image[!model_active][words[i]];
+      write_then_read(words[i], old_value ^ 32'hFFFF_FFFF);
+      write_then_read(words[i], old_value);
+    end
+  endtask
+
+  // Write a leaf word and CTX_ARM back to back, so that the scan starts as soon as the write's
+  // response has been taken
+  task automatic test_write_then_arm();
+    logic [31:0] status;
+    logic [31:0] seen;
+    int unsigned responses_before;
+    int unsigned word;
+    word = ImageLeafBase + 17;
+    $display("[%0t] CTX_ARM right behind a shadow write", $time);
+    image[!model_active][word] = ~image[!model_active][word] & image_mask(word);
+    write_ok(RegCtxCrcExpect, image_crc(!model_active));
+    responses_before = write_responses;
+    back_to_back = 1'b1;
+    s_axil_bready = 1'b1;
+    post_write(RegShadowBase + 18'(4 * word), image[!model_active][word], 0, 0);
+    post_write(RegCtxArm, 32'h1, 0, 0);
+    while (write_responses != responses_before + 2) @(negedge clk);
+    s_axil_bready = 1'b0;
+    back_to_back  = 1'b0;
+    wait_state(CTX_IDLE, status);
+    model_active = !model_active;
+    if (status !== status_word(CTX_IDLE, model_active, 1'b1, 1'b1, 1'b0, ARM_OK)) begin
+      $fatal(1, "status 0x%08h after an ARM right behind a shadow write", status);
+    end
+    read_word(RegCtxCrcSeen, seen);
+    if (seen !== image_crc(model_active)) begin
+      $fatal(1, "CTX_CRC_SEEN 0x%08h, reference 0x%08h", seen, image_crc(model_active));
+    end
+  endtask
+
   initial begin
     logic [31:0] status;
     int unsigned run;
@@ -1415,6 +1569,11 @@ module tb_ctx;
     end
     accept_at_flip = 1'b0;
 
+    // Reads and a scan that follow a write's response at the shortest AXI4-Lite timing
+    test_write_then_read();
+    test_write_then_arm();
+    check_shadow(16);
+
     // A rejected write leaves the shadow alone and ARM with bit 0 clear does nothing
     write_ok(RegCtxArm, 32'h0);
     read_expect(RegCtxStatus, status_word(CTX_IDLE, model_active, 1'b1, 1'b1, 1'b0, ARM_OK), Okay);
@@ -1463,6 +1622,10 @@ module tb_ctx;
     $display(
         "[%0t] swaps %0d, failures %0d, messages %0d, longest drain after the last old message %0d cycles",
         $time, swap_pulses, arm_failed_pulses, messages_accepted, max_drain_latency);
+    if (shadow_reads_timed == 0) $fatal(1, "no shadow read was timed");
+    $display(
+        "[%0t] %0d shadow reads answered %0d cycles after their requests, closest readback %0d cycles after a shadow write",
+        $time, shadow_reads_timed, ShadowReadCycles, closest_read_after_write);
     $display("PASS");
     $finish;
   end

@@ -54,7 +54,7 @@ module tb_msgsplit_extract;
   acc_t                              accept;
   rbd_t                              readback_extract;
   slot_t                             slot_extract;
-  keyq_t                             key_request;
+  keyq_copies_t                      key_request;
   lsel_bus_t                         lane_select;
   field_bus_t                        field_lanes;
   cnt_ingress_t                      count_ingress;
@@ -113,6 +113,7 @@ module tb_msgsplit_extract;
       .ctxs_t       (ctxs_t),
       .slot_t       (slot_t),
       .keyq_t       (keyq_t),
+      .keyq_copies_t(keyq_copies_t),
       .lsel_bus_t   (lsel_bus_t),
       .field_bus_t  (field_bus_t),
       .shw_t        (shw_t),
@@ -530,8 +531,13 @@ module tb_msgsplit_extract;
         fail($sformatf(
              "slot of beat at edge %0d\n  got %p\n  exp %p", e2, slot_extract, slot_expected));
       end
-      if (key_request !== key_expected) begin
-        fail($sformatf("key of beat at edge %0d: got %p exp %p", e2, key_request, key_expected));
+      for (int g = 0; g < InstrumentCopies; g++) begin
+        if (key_request[g] !== key_expected) begin
+          fail(
+              $sformatf(
+              "key copy %0d of beat at edge %0d: got %p exp %p", g, e2, key_request[g], key_expected
+              ));
+        end
       end
       if (lane_select !== select_expected) begin
         fail($sformatf(
@@ -1259,8 +1265,8 @@ module tb_msgsplit_extract;
       fail("a required case was not covered");
     end
     if (checked_keys == 0) fail("no key checked");
-    $display("counts: %0d frames, %0d accepted, %0d keys", total_frames, total_accepted,
-             checked_keys);
+    $display("counts: %0d frames, %0d accepted, %0d keys on each of %0d copies", total_frames,
+             total_accepted, checked_keys, InstrumentCopies);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;

@@ -15,6 +15,9 @@ module tb_state;
   localparam int unsigned KeyPool = 12;
   localparam int unsigned HotEntries = 8;
   localparam int unsigned TypeRegionWords = Types * ImageTypeStride;
+  localparam int unsigned Groups = InstrumentCopies;
+  localparam int unsigned GroupSize = CFG.instrument_group;
+  localparam int unsigned CamLatency = 3;
 
   // The model's records are classes local to the testbench, and Verilator reports
   // class members and values passed through class handles as unused.
@@ -44,32 +47,36 @@ module tb_state;
 
   // One slot of a message, with what the model saw at its E3 edge
   class tb_slot;
-    bit                  first;
-    bit                  last;
-    tb_message           message;
-    bit                  has_key;
-    bit          [ 63:0] key;
-    keyq_t               request;
-    field_bus_t          lanes;
-    bit          [ 28:0] sequence_number;
-    bit          [  3:0] tag;
-    bit                  seen_key;
-    bit                  seen_hit;
-    int unsigned         seen_instrument;
-    bit          [ 63:0] seen_words      [Words];
-    bit          [ 21:0] seen_buy;
-    bit          [ 21:0] seen_sell;
+    bit                 first;
+    bit                 last;
+    tb_message          message;
+    bit                 has_key;
+    bit          [63:0] key;
+    keyq_t              request;
+    field_bus_t         lanes;
+    bit          [28:0] sequence_number;
+    bit          [ 3:0] tag;
+    bit                 seen_key;
+    bit                 seen_hit;
+    int unsigned        seen_instrument;
+    bit          [63:0] seen_words      [Words];
+    bit          [21:0] seen_buy;
+    bit          [21:0] seen_sell;
   endclass
 
-  // Everything driven in one cycle
+  // Everything driven in one cycle, with an optional fault on one key copy and one commit copy
   class tb_cycle;
-    tb_slot  slot;
-    commit_t commit;
-    actw_t   act_write;
-    camq_t   cam_query;
-    actq_t   act_query;
-    shw_t    shadow;
-    rbq_t    readback;
+    tb_slot         slot;
+    commit_t        commit;
+    actw_t          act_write;
+    camq_t          cam_query;
+    actq_t          act_query;
+    shw_t           shadow;
+    rbq_t           readback;
+    int             key_fault_copy;
+    bit      [63:0] key_fault_flip;
+    int             commit_fault_copy;
+    bit      [63:0] commit_fault_flip;
   endclass
 
   /* verilator lint_on DECLFILENAME */
@@ -82,37 +89,40 @@ module tb_state;
   always #5 clk = ~clk;
 
   // Units under test
-  slot_t      cam_slot_in;
-  keyq_t      key_in;
-  commit_t    commit;
-  camq_t      cam_query;
-  camd_t      cam_data;
-  camrd_t     state_read;
-  slot_t      cam_slot_out;
-  field_bus_t field_lanes;
-  actw_t      act_write;
-  actq_t      act_query;
-  actd_t      act_data;
-  shw_t       shadow_write;
-  rbq_t       readback_request;
-  rbd_t       readback_data;
-  slot_t      state_slot_out;
-  words_t     state_words;
+  slot_t          cam_slot_in;
+  keyq_copies_t   key_in;
+  commit_t        commit;
+  commit_copies_t commit_copies;
+  camq_t          cam_query;
+  camd_t          cam_data;
+  camrd_t         state_read;
+  slot_t          cam_slot_out;
+  field_bus_t     field_lanes;
+  actw_t          act_write;
+  actq_t          act_query;
+  actd_t          act_data;
+  shw_t           shadow_write;
+  rbq_t           readback_request;
+  rbd_t           readback_data;
+  slot_t          state_slot_out;
+  words_t         state_words;
 
   kw_instcam #(
-      .CFG     (CFG),
-      .slot_t  (slot_t),
-      .keyq_t  (keyq_t),
-      .camrd_t (camrd_t),
-      .commit_t(commit_t),
-      .camq_t  (camq_t),
-      .camd_t  (camd_t)
+      .CFG            (CFG),
+      .slot_t         (slot_t),
+      .keyq_t         (keyq_t),
+      .keyq_copies_t  (keyq_copies_t),
+      .camrd_t        (camrd_t),
+      .commit_t       (commit_t),
+      .commit_copies_t(commit_copies_t),
+      .camq_t         (camq_t),
+      .camd_t         (camd_t)
   ) u_instcam (
       .clk       (clk),
       .rst_n     (rst_n),
       .slot_i    (cam_slot_in),
       .key_i     (key_in),
-      .commit_i  (commit),
+      .commit_i  (commit_copies),
       .query_i   (cam_query),
       .data_o    (cam_data),
       .ram_read_o(state_read),
@@ -168,9 +178,9 @@ module tb_state;
   tb_cycle             schedule          [         $];
 
   // Answers the model expects, with their due edge
-  bit                  cam_answer_due;
-  bit          [ 63:0] cam_answer_key;
-  bit                  cam_answer_valid;
+  bit                  cam_answer_due    [CamLatency];
+  bit          [ 63:0] cam_answer_key    [CamLatency];
+  bit                  cam_answer_valid  [CamLatency];
   bit          [  1:0] act_answer_due;
   bit          [ 21:0] act_answer_buy    [         2];
   bit          [ 21:0] act_answer_sell   [         2];
@@ -184,6 +194,8 @@ module tb_state;
   int unsigned         last_write_edge   [   Entries];
   bit                  ever_written      [   Entries];
   int unsigned         stale_kinds       [         4];
+  int unsigned         fault_misses;
+  int unsigned         fault_writes;
   int unsigned         op_applied        [         8];
   int unsigned         checks;
   int unsigned         edge_count;
@@ -194,17 +206,36 @@ module tb_state;
     return {$urandom, $urandom};
   endfunction
 
-  // Find the lowest valid entry holding a key
-  function automatic void cam_lookup(input bit [63:0] key, output bit hit,
+  // Find the lowest valid entry holding the key copy of its group
+  function automatic void cam_lookup(input bit [63:0] keys[Groups], output bit hit,
                                      output int unsigned index);
     hit   = 1'b0;
     index = 0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (cam_valid[i] && cam_key[i] == key) begin
+      if (cam_valid[i] && cam_key[i] == keys[i/GroupSize]) begin
         hit   = 1'b1;
         index = i;
       end
     end
+  endfunction
+
+  // Give every group the slot's key, and the faulty copy its flipped key
+  function automatic void key_copies(input tb_cycle c, output bit [63:0] keys[Groups]);
+    for (int g = 0; g < int'(Groups); g++) begin
+      keys[g] = c.slot.key;
+      if (g == c.key_fault_copy) keys[g] = c.slot.key ^ c.key_fault_flip;
+    end
+  endfunction
+
+  // Take the commit copy of the entry's group
+  function automatic commit_t commit_copy(tb_cycle c);
+    commit_t copy;
+
+    copy = c.commit;
+    if (int'(32'(c.commit.index) / GroupSize) == c.commit_fault_copy) begin
+      copy.key = c.commit.key ^ c.commit_fault_flip;
+    end
+    return copy;
   endfunction
 
   // Apply a message's rules to the words it read
@@ -285,8 +316,10 @@ module tb_state;
       if (s.has_key) begin
         bit hit;
         int unsigned index;
+        bit [63:0] keys[Groups];
 
-        cam_lookup(s.key, hit, index);
+        key_copies(c, keys);
+        cam_lookup(keys, hit, index);
         m.key_seen = 1'b1;
         m.hit = hit;
         m.instrument = hit ? index : 0;
@@ -320,10 +353,7 @@ module tb_state;
       end
     end
 
-    // Register reads see the tables before this edge's writes
-    cam_answer_due = c.cam_query.valid;
-    cam_answer_key = cam_key[c.cam_query.index];
-    cam_answer_valid = cam_valid[c.cam_query.index];
+    // Register reads see the tables before this edge's writes, except the CAM query
     act_answer_due = {act_answer_due[0], c.act_query.valid};
     act_answer_buy[1] = act_answer_buy[0];
     act_answer_sell[1] = act_answer_sell[0];
@@ -348,8 +378,11 @@ module tb_state;
 
     // Apply this edge's table writes
     if (c.commit.valid) begin
-      cam_key[c.commit.index]   = c.commit.key;
-      cam_valid[c.commit.index] = c.commit.key_valid;
+      commit_t copy;
+
+      copy = commit_copy(c);
+      cam_key[copy.index] = copy.key;
+      cam_valid[copy.index] = copy.key_valid;
       if (c.commit.clear_state) begin
         for (int w = 0; w < Words; w++) model_state[c.commit.index][w] = '0;
       end
@@ -372,6 +405,16 @@ module tb_state;
             c.shadow.data[3:0];
       end
     end
+
+    // Queue the CAM query, which sees the table after this edge's commit
+    for (int k = CamLatency - 1; k > 0; k--) begin
+      cam_answer_due[k]   = cam_answer_due[k-1];
+      cam_answer_key[k]   = cam_answer_key[k-1];
+      cam_answer_valid[k] = cam_answer_valid[k-1];
+    end
+    cam_answer_due[0]   = c.cam_query.valid;
+    cam_answer_key[0]   = cam_key[c.cam_query.index];
+    cam_answer_valid[0] = cam_valid[c.cam_query.index];
   endfunction
 
   // Stop on the first mismatch
@@ -414,11 +457,12 @@ module tb_state;
       expect_equal("sell threshold", 512'($unsigned(state_slot_out.sell_threshold)),
                    512'(slot_at_e4.seen_sell));
     end
-    expect_equal("CAM answer valid", 512'(cam_data.valid), 512'(cam_answer_due));
-    if (cam_answer_due) begin
-      expect_equal("CAM answer valid bit", 512'(cam_data.key_valid), 512'(cam_answer_valid));
-      if (cam_answer_valid)
-        expect_equal("CAM answer key", 512'(cam_data.key), 512'(cam_answer_key));
+    expect_equal("CAM answer valid", 512'(cam_data.valid), 512'(cam_answer_due[CamLatency-1]));
+    if (cam_answer_due[CamLatency-1]) begin
+      expect_equal("CAM answer valid bit", 512'(cam_data.key_valid),
+                   512'(cam_answer_valid[CamLatency-1]));
+      if (cam_answer_valid[CamLatency-1])
+        expect_equal("CAM answer key", 512'(cam_data.key), 512'(cam_answer_key[CamLatency-1]));
     end
     expect_equal("INST_ACT answer valid", 512'(act_data.valid), 512'(act_answer_due[1]));
     if (act_answer_due[1]) begin
@@ -430,13 +474,17 @@ module tb_state;
   endfunction
 
   // Check the combinational RAM address before the edge
-  function automatic void check_state_read(tb_slot s);
+  function automatic void check_state_read(tb_cycle c);
     bit hit;
     int unsigned index;
+    bit [63:0] keys[Groups];
 
     hit   = 1'b0;
     index = 0;
-    if (s != null && s.has_key) cam_lookup(s.key, hit, index);
+    if (c.slot != null && c.slot.has_key) begin
+      key_copies(c, keys);
+      cam_lookup(keys, hit, index);
+    end
     expect_equal("RAM read valid", 512'(state_read.valid), 512'(hit));
     if (hit) expect_equal("RAM read index", 512'(state_read.index), 512'(index));
   endfunction
@@ -459,18 +507,21 @@ module tb_state;
       cam_slot_in.no_model = s.message.no_model;
       cam_slot_in.unknown_type = s.message.unknown_type;
       if (s.has_key) begin
-        key_in = s.request;
+        for (int g = 0; g < int'(Groups); g++) key_in[g] = s.request;
+        if (c.key_fault_copy >= 0) key_in[c.key_fault_copy].key ^= c.key_fault_flip;
       end
     end
     field_lanes = previous_slot != null ? previous_slot.lanes : random_idle_lanes();
     commit = c.commit;
+    for (int g = 0; g < int'(Groups); g++) commit_copies[g] = c.commit;
+    if (c.commit_fault_copy >= 0) commit_copies[c.commit_fault_copy].key ^= c.commit_fault_flip;
     act_write = c.act_write;
     cam_query = c.cam_query;
     act_query = c.act_query;
     shadow_write = c.shadow;
     readback_request = c.readback;
     #1;
-    check_state_read(s);
+    check_state_read(c);
     @(posedge clk);
     edge_count++;
     model_edge(c);
@@ -507,6 +558,10 @@ module tb_state;
     c.act_query = '0;
     c.shadow = '0;
     c.readback = '0;
+    c.key_fault_copy = -1;
+    c.key_fault_flip = '0;
+    c.commit_fault_copy = -1;
+    c.commit_fault_flip = '0;
     return c;
   endfunction
 
@@ -667,6 +722,7 @@ module tb_state;
     cam_slot_in = '0;
     key_in = '0;
     commit = '0;
+    commit_copies = '0;
     act_write = '0;
     cam_query = '0;
     act_query = '0;
@@ -682,7 +738,7 @@ module tb_state;
     slot_at_e3 = null;
     slot_at_e4 = null;
     previous_slot = null;
-    cam_answer_due = 1'b0;
+    cam_answer_due = '{default: 1'b0};
     act_answer_due = '0;
     readback_due = 1'b0;
     #2;
@@ -863,6 +919,99 @@ module tb_state;
     end
   endtask
 
+  // CAM query of an entry committed a few cycles before or after it
+  task automatic test_cam_query();
+    $display("[tb_state] query: CAM readback around a commit of the same entry");
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int k = 0; k < int'(HotEntries); k++) begin
+        int query;
+        bit key_valid;
+        commit_t change;
+        tb_cycle c;
+
+        query = schedule.size() + 3;
+        c = at(query);
+        c.cam_query = '{valid: 1'b1, index: InstIndexWidth'(hot_entry[k])};
+        c = at(query + 1);
+        c.cam_query = '{valid: 1'b1, index: InstIndexWidth'(hot_entry[k])};
+        key_valid = (k + 3 + offset) % 3 != 0;
+        change = make_commit(hot_entry[k], key_pool[$urandom_range(KeyPool-1)], key_valid, 1'b0);
+        place_commit(query + offset, change);
+        run_schedule();
+      end
+    end
+    for (int k = 0; k < int'(HotEntries); k++) commit_key(hot_entry[k], key_pool[k], 1'b1, 1'b0);
+    run_schedule();
+  endtask
+
+  // Flip one key or commit copy. The unit's own assertions stop the run on any copy that differs
+  // from copy 0, so they are held off here while the checks show the flip in that copy's group.
+  task automatic test_copies();
+    $display("[tb_state] copies: a flipped copy shows in its own group");
+    $assertoff(0, u_instcam);
+    for (int g = 0; g < int'(Groups); g++) begin
+      int unsigned index;
+      int start;
+      bit [63:0] key;
+      bit [63:0] flip;
+      bit [63:0] keys[Groups];
+      bit hit;
+      int unsigned found;
+      tb_cycle c;
+
+      // Commit a fresh key to an entry of this group
+      index = g * GroupSize + $urandom_range(GroupSize - 1);
+      key   = random64();
+      flip  = 64'd1 << $urandom_range(63);
+      commit_key(index, key, 1'b1, 1'b0);
+      run_schedule();
+
+      // Look it up with this group's key copy flipped
+      start = push_message(new_message(1'b0, 0), 1, 0, key);
+      c = schedule[start];
+      c.key_fault_copy = g;
+      c.key_fault_flip = flip;
+      keys = '{default: key};
+      cam_lookup(keys, hit, found);
+      if (!hit || found != index) $fatal(1, "entry %0d does not hold its fresh key", index);
+      key_copies(c, keys);
+      cam_lookup(keys, hit, found);
+      if (hit) $fatal(1, "a flipped key copy still finds entry %0d", index);
+      fault_misses++;
+      run_schedule();
+
+      // Commit with this group's copy flipped, and read the entry back in the same cycle
+      c = idle_cycle();
+      c.commit = make_commit(index, key, 1'b1, 1'b0);
+      c.commit_fault_copy = g;
+      c.commit_fault_flip = flip;
+      c.cam_query = '{valid: 1'b1, index: InstIndexWidth'(index)};
+      schedule.push_back(c);
+      void'(push_message(new_message(1'b0, 0), 1, 0, key));
+      void'(push_message(new_message(1'b0, 0), 1, 0, key ^ flip));
+      run_schedule();
+      if (cam_key[index] != (key ^ flip)) $fatal(1, "entry %0d missed its flipped commit", index);
+      fault_writes++;
+
+      // Commit with another group's copy flipped, which leaves this entry alone
+      if (Groups == 1) continue;
+      c = idle_cycle();
+      c.commit = make_commit(index, key, 1'b1, 1'b0);
+      c.commit_fault_copy = (g + 1) % int'(Groups);
+      c.commit_fault_flip = flip;
+      schedule.push_back(c);
+      start = schedule.size();
+      c = at(start);
+      c.cam_query = '{valid: 1'b1, index: InstIndexWidth'(index)};
+      void'(push_message(new_message(1'b0, 0), 1, 0, key));
+      run_schedule();
+    end
+    $asserton(0, u_instcam);
+    $display("[tb_state] flipped key copies missed %0d times, flipped commit copies wrote %0d",
+             fault_misses, fault_writes);
+    if (fault_misses != Groups || fault_writes != Groups) $fatal(1, "a copy group was not flipped");
+  endtask
+
   // Random traffic with commits, threshold writes and register reads
   task automatic test_random(int unsigned cycles, bit with_reset);
     int unsigned emitted;
@@ -909,7 +1058,9 @@ module tb_state;
           };
         end
         if ($urandom_range(7) == 0) begin
-          c.cam_query = '{valid: 1'b1, index: InstIndexWidth'($urandom)};
+          c.cam_query.valid = 1'b1;
+          c.cam_query.index = $urandom_range(1) == 0 ?
+              InstIndexWidth'(hot_entry[$urandom_range(HotEntries-1)]) : InstIndexWidth'($urandom);
         end
         if ($urandom_range(7) == 0) begin
           c.act_query = '{valid: 1'b1, index: InstIndexWidth'($urandom)};
@@ -946,7 +1097,7 @@ module tb_state;
     slot_at_e4 = null;
     previous_slot = null;
     act_answer_due = '0;
-    cam_answer_due = 1'b0;
+    cam_answer_due = '{default: 1'b0};
     readback_due = 1'b0;
     cam_slot_in = '0;
     key_in = '0;
@@ -963,6 +1114,8 @@ module tb_state;
     test_act_hold();
     test_random(20000, 1'b0);
     test_random(20000, 1'b1);
+    test_cam_query();
+    test_copies();
 
     $display("[tb_state] readback after traffic");
     read_tables();

@@ -260,8 +260,67 @@ most one such boundary. The bins of the sixteen lanes are therefore gathered by 
 over the pool, and each feature takes the bin of its lane at E6, or 0 when no threshold is at or
 below its value.
 
-A readback request selects the addressed group of four pool words with a mux tree on the group
-index, and the answer is registered in the next cycle like that of every other unit.
+Each comparator group of 32 entries (`Register copies`_) registers its own copy of the shadow write
+and of the readback request. A write reaches its pool entry two edges after ``shw_t``. A request
+selects the addressed group of four words inside each group's rows, and every group registers an
+answer that is zero unless the request is its own. The answers are ORed into ``readback_o`` three
+cycles after the request.
+
+Register copies
+---------------
+
+A few signals reach every tree, every comparator or every CAM entry. Each unit is laid out at a
+layout build with one tree, 32 comparators and 64 instruments, so such a signal is sent as one
+register copy per tree, per group of ``comparator_group`` comparators or per group of
+``instrument_group`` CAM entries. Each copy then drives the loads of one tree or group, which is
+what the single register drives in the layout. The copies are registered at the same edge as the
+single register was, so the stage budget is unchanged. Every register copy is marked
+``(* keep *)``, because synthesis would otherwise merge the copies back into one register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Copies
+     - Registered in
+     - Read by
+   * - feature map and its slot's context, E4 (``fmap_copies_t``, ``context_copies_t``)
+     - one per comparator group
+     - ``kw_feature``
+     - the lane selects of the group's comparators in ``kw_binner``
+   * - feature lanes and their slot's context, E5 (``flane_copies_t``, ``context_copies_t``)
+     - one per comparator group
+     - ``kw_feature``
+     - the comparators of the group
+   * - bins of every feature, E6 (``fbin_copies_t``)
+     - one per tree
+     - ``kw_binner``
+     - the node slots of the tree in ``kw_node``
+   * - valid, first, parity and context of the slot, E6 (``tslot_bus_t``)
+     - one per tree
+     - ``kw_binner``
+     - the banks and node copies of the tree in ``kw_node``, and its leaf copies in ``kw_tree``
+   * - key request, E2 (``keyq_copies_t``)
+     - one per CAM entry group
+     - ``kw_extract``
+     - the compares of the group in ``kw_instcam``
+   * - CAM commit (``commit_copies_t``)
+     - one per CAM entry group
+     - ``kw_csr``
+     - the entries of the group; copy 0 also feeds the stale check
+   * - shadow write and readback request
+     - one per tree or comparator group
+     - ``kw_binner``, ``kw_node``, ``kw_tree``
+     - the configuration registers and the readback selects of the tree or group
+   * - ``INST_CAM`` readback query
+     - one per CAM entry group
+     - ``kw_instcam``
+     - the key readback of the group
+
+The receiving unit asserts that the copies agree. The register that feeds the copies drives one
+flop per copy, 32 at the shipped size, and the loads that grow with the number of features, types,
+descriptors or lanes, which the reduced layout build also shrinks, are not copied. The fan-out
+report (see the implementation guide) lists both.
 
 Contexts
 --------
@@ -277,7 +336,10 @@ slot of the new context reaches it.
 
 The shadow write bus (``shw_t``) carries an image word address, the copy and the data. The readback
 bus (``rbq_t``) asks for four aligned words of one copy, and every contexted unit answers on its own
-``rbd_t`` one cycle later with its words, or zero for addresses it does not own. Word address + j
+``rbd_t`` three cycles later (``ReadbackLatency``) with its words, or zero for addresses it does
+not own. ``kw_binner``, ``kw_node`` and ``kw_tree`` read through their register copies and take the
+request as it leaves ``kw_ctx``. ``kw_extract``, ``kw_state`` and ``kw_feature`` answer in one cycle
+and get the request two cycles later (``readback_late_o``), so the six answers arrive together. Word address + j
 of the request is returned in bits 32j+31:32j of ``rbd_t``, and address bits 1 and 0 of ``rbq_t``
 are ignored. ``kw_ctx`` ORs the answers. Model flops are not reset. Control state is.
 
@@ -294,7 +356,7 @@ The scan and the swap
 
 An ARM moves ``kw_ctx`` from ``IDLE`` to ``SCANNING``. It requests the shadow copy on the readback
 bus, four words per cycle in address order, 1,536 requests in all, and the answers return as scan
-beats two cycles later. ``kw_ctx_crc`` folds each 128-bit beat into the remainder in one cycle. The
+beats four cycles later. ``kw_ctx_crc`` folds each 128-bit beat into the remainder in one cycle. The
 fold is linear, so it is written as a constant 32 x 160 matrix that a function derives at
 elaboration from the bit-serial definition. Every remainder bit is then one balanced XOR tree, and an
 assertion compares the matrix with the serial fold on every beat. ``kw_ctx_check`` walks the same
@@ -314,6 +376,12 @@ the slave and never reaches the registers. ``kw_csr`` answers local registers in
 forwards the context registers and the shadow window to ``kw_ctx``, ``INST_CAM`` reads to
 ``kw_instcam`` and ``INST_ACT`` reads to ``kw_state``, waiting for their ``regd_t``, ``camd_t`` or
 ``actd_t``. Only one access is open at a time, so there is no ordering to keep between the units.
+``kw_ctx`` answers a shadow read five cycles after its request, and ``kw_instcam`` an ``INST_CAM``
+read three cycles after its query, through a registered copy of the query and an answer register in
+each group of 64 entries. A shadow write reaches every unit's register within two edges of
+``shw_t``, and the next access can reach ``kw_ctx`` no earlier than two cycles after the write's
+response, so a read or an ARM that follows a write's response always sees it. ``kw_ctx`` asserts
+this spacing.
 
 The 21 counters are 64-bit registers that add the event counts of their cycle. A ``LO`` read
 returns the low half as it stood before that cycle's increment and copies the high half into the one
@@ -332,7 +400,8 @@ it. ``kw_top`` asserts this for every port.
 Live tables
 -----------
 
-A commit (``commit_t``) goes to ``kw_instcam``, which holds the keys, and to ``kw_state``, which holds
+A commit (``commit_t``) goes to ``kw_instcam``, which holds the keys, as one register copy per group
+of 64 entries written at the same edge, and to ``kw_state``, which holds
 the per-instrument valid bits that make a cleared instrument read as zero. A lookup at an edge sees neither that edge's commit nor that edge's
 ``INST_ACT`` write. ``kw_instcam`` sets ``stale`` when a commit to the matched index arrives at the
 edge of the match or later, and ``kw_state`` adds the commit of the cycle in which the slot sits in
@@ -355,9 +424,14 @@ Scoring
 cycle before E7 every node takes its copy by the slot's context id, selects the bin and presence
 bit of its feature with one 32:1 mux and compares the bin with its rank. The result, the default
 direction or the held direction goes to the bank of the slot's parity and, without a register, to
-``kw_tree``. Shadow writes decode the tree and the node once, and each entry ANDs one tree select
-with one node select. Readback selects the group of four entries inside each tree, then the tree,
-then the copy.
+``kw_tree``. Each tree takes the slot fields and bins from its own register copy. A shadow write
+is decoded into one enable per tree and copy, and each tree registers its enables, the node index
+and the entry, then writes the entry at the next edge. A readback request is decoded into one hit
+per tree, and each tree registers its hit, the copy and the group, selects the group of four entries
+and registers an answer that is zero unless it was hit. The tree answers are ORed into
+``readback_o``. ``kw_tree`` keeps its leaves the same way, with one register copy per tree of the
+shadow write and the readback request, and the context select of each tree's leaves comes from the
+tree's copy of the slot.
 
 ``kw_tree`` walks each tree as a mux tree of 63 2:1 muxes. The 64 leaves of the slot's context sit
 at the bottom and each node's direction selects between its two children, so the directions reach
@@ -401,8 +475,8 @@ missed by 36.9 ps in the layout of ``kw_node`` at the reduced layout build after
 synthesis, on the path from the context id of ``slot_i`` through its fanout, the configuration
 select and the bin select to ``dirs_o``. The routed ``kw_tree`` needed about 650 ps of its 1,340 ps
 at that split. The figures in the table come from synthesis with the current split. The
-``kw_node`` figure assumes that the context id of ``slot_i`` is driven ideally. It fans out to 96
-loads, three per tree, so the block-level layout must buffer it.
+context id now comes from one register copy per tree, which drives the three selects of that tree's
+node copies, banks and leaves.
 
 Storage
 -------

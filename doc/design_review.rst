@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before design work. Concrete cases were
 worked through it and its budgets were recomputed. Rows 12 to 16 were found later in the
-architecture, and rows 17 and 18 during timing and proof work. Each row gives the failing case,
+architecture, rows 17 and 18 during timing and proof work, and row 19 in the netlists of the
+shipped and layout builds. Each row gives the failing case,
 its severity, the fix now in the design and the test or run named for it. Test names are those of
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
 
@@ -154,6 +155,20 @@ its severity, the fix now in the design and the test or run named for it. Test n
        records has left and no retract is due. The proof ``link`` shows this for runs of any
        length.
      - ``retract``, ``random``, proof ``link`` of ``make formal`` (k-induction, depth 12)
+   * - 19
+     - At the shipped size a few registers drive every tree, comparator or CAM entry: the E6 bins
+       and slot of ``kw_binner`` reach all 2,016 node slots and 32 leaf selects, the E4 map and E5
+       lanes of ``kw_feature`` reach all 1,024 comparators, the key reaches all 256 CAM entries,
+       and the shadow write and readback buses reach every node, pool and leaf entry. Each unit is
+       laid out at a build with one tree, 32 comparators and 64 instruments, and the constraints
+       drove every port ideally, so neither the layouts nor the synthesis table timed these nets.
+     - high
+     - One register copy per tree, per group of 32 comparators and per group of 64 CAM entries,
+       registered at the same edge, kept through synthesis and asserted equal. The configuration
+       paths read back through per-copy answers in three cycles, and writes land within two edges.
+       ``syn/kw.sdc`` gives every input a driving cell and every output the load of its far port.
+     - ``config_ordering``, unit tests ``binner`` and ``state``, ``make fanout``,
+       ``make synth-unit`` of the changed units
 
 The review estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the 2.78 ns
 period. These stages are synthesized and timed per unit (``make synth-unit``).

@@ -106,12 +106,20 @@ At the end of every traffic test the testbench reads all 21 counters (``LO`` the
 ``IRQ_STATUS`` and compares them with the model. ``LOG_DROPS`` is compared with the number of log
 copies that the scoreboard found missing, and ``SWAPS`` with the swaps the testbench made.
 
+Every checked run then prints seven lines that begin with ``[tb] traffic:``. They give the frames,
+beats and messages sent, the records checked, the decisions by action, flagged passes and
+retracts (each retract confirmed at E + 4), the messages without a record by reason (no model,
+unknown type, no key, CAM miss, FCS suppression), the records per context, the swaps (armed,
+swapped, to a fresh model, rollbacks, refused), and L with its spread. A run fails when a retract
+is not confirmed at E + 4 or an accepted message has neither a record nor a counted drop, and
+``make targets`` fails when a log lacks one of these lines.
+
 Running
 -------
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 53 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 54 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -447,6 +455,18 @@ Tests
        The test fails unless every edge and shape is hit exactly and some discarded update would
        have changed the state
      - edges of the live write windows, skewed and held AXI4-Lite channels
+   * - ``config_ordering``
+     - 50 shadow words of each copy (both ends of every region, pool entries 31 and 32, the first
+       and last tree of the build and of the image) are written and read back with the read
+       address taken exactly one edge after the write response, and again 0 to 3 edges after the
+       write's address and data. 13 words, the first and last of each unit's part, are written
+       and ``CTX_ARM`` follows in the first possible cycle after the response, once with the CRC
+       of the image with the write, which must swap, and once with the CRC without it, which must
+       fail with code 1. ``INST_CAM`` and ``INST_ACT`` are read one edge after a commit or a
+       ``SELL`` write, and shadow and global registers are read back to back at the rate the
+       slave sets. A short traffic run closes the test
+     - a read or an ARM after a write's response sees the write, with the readback and shadow
+       write paths of the register copies
 
 Targets
 -------

@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 cover: mode cover
-cover: depth 8
+cover: depth 12
 
 [engines]
 smtbmc yices

@@ -37,7 +37,9 @@ module kw_fv_link
     align_errored,
     align_sent,
     align_error_valid,
-    align_error_tag
+    align_error_tag,
+    cam_commit,
+    cam_commit_copies
 );
 
   `include "kw_types.svh"
@@ -101,10 +103,23 @@ module kw_fv_link
   input logic align_error_valid;
   input logic [TagWidth-1:0] align_error_tag;
 
+  // CAM commit and its copies, free in this proof
+  input commit_t cam_commit;
+  input commit_copies_t cam_commit_copies;
+
   kw_fv_reset u_reset (
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  // Take every commit copy equal to the commit, as the context proof shows
+  for (genvar g = 0; g < InstrumentCopies; g++) begin : g_commit_copy
+    kw_fv_assume assume_commit_copy (
+        .clk   (clk),
+        .enable(reset_n),
+        .holds (cam_commit_copies[g] == cam_commit)
+    );
+  end
 
   // Number the frames on s_axis by their first beat
   logic                  transfer;
@@ -624,5 +639,7 @@ bind kw_top kw_fv_link #(
     .align_errored    (u_align.errored_q),
     .align_sent       (u_align.sent_q),
     .align_error_valid(u_align.error_valid_q),
-    .align_error_tag  (u_align.error_tag_q)
+    .align_error_tag  (u_align.error_tag_q),
+    .cam_commit       (cam_commit),
+    .cam_commit_copies(cam_commit_copies)
 );

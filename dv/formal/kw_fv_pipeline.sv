@@ -20,12 +20,17 @@ module kw_fv_pipeline
     slot_leaf,
     slot_tree,
     feature_context,
+    map_context,
+    lane_context,
+    tree_slot,
     m_dec_valid,
     m_dec_data,
     count_align,
     retire,
     record_due,
-    retract_due
+    retract_due,
+    cam_commit,
+    cam_commit_copies
 );
 
   `include "kw_types.svh"
@@ -49,8 +54,12 @@ module kw_fv_pipeline
   input slot_t slot_leaf;
   input slot_t slot_tree;
 
-  // Context select of kw_feature at E3
+  // Context select of kw_feature at E3, its context copies for kw_binner at E4 and E5, and the
+  // per-tree copies of the E6 slot for kw_node and kw_tree
   input logic feature_context;
+  input context_copies_t map_context;
+  input context_copies_t lane_context;
+  input tslot_bus_t tree_slot;
 
   // Port register, counter events and retirement at E9
   input logic m_dec_valid;
@@ -61,6 +70,10 @@ module kw_fv_pipeline
   // Record and retract due in kw_align
   input logic record_due;
   input logic retract_due;
+
+  // CAM commit and its copies, free in this proof
+  input commit_t cam_commit;
+  input commit_copies_t cam_commit_copies;
 
   localparam int unsigned PortDelay = 7;
   localparam int unsigned RetractDelay = 4;
@@ -106,6 +119,15 @@ module kw_fv_pipeline
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  // Take every commit copy equal to the commit, as the context proof shows
+  for (genvar g = 0; g < InstrumentCopies; g++) begin : g_commit_copy
+    kw_fv_assume assume_commit_copy (
+        .clk   (clk),
+        .enable(reset_n),
+        .holds (cam_commit_copies[g] == cam_commit)
+    );
+  end
 
   // Delay the E2 slot to every later stage
   control_t [PortDelay:0] history;
@@ -299,6 +321,31 @@ module kw_fv_pipeline
       .holds (feature_select)
   );
 
+  // Every context copy and per-tree slot copy carries the context of the slot at its edge
+  for (genvar g = 0; g < ComparatorCopies; g++) begin : g_comparator_copy
+    kw_fv_assert map_context_at_state (
+        .clk   (clk),
+        .enable(reset_n),
+        .holds (!slot_state.valid || map_context[g] == slot_state.context_id)
+    );
+
+    kw_fv_assert lane_context_at_feature (
+        .clk   (clk),
+        .enable(reset_n),
+        .holds (!slot_feature.valid || lane_context[g] == slot_feature.context_id)
+    );
+  end
+
+  for (genvar t = 0; t < CFG.trees; t++) begin : g_tree_copy
+    kw_fv_assert tree_slot_at_binner (
+        .clk(clk),
+        .enable(reset_n),
+        .holds (tree_slot[t].valid == slot_binner.valid && tree_slot[t].first == slot_binner.first &&
+                tree_slot[t].parity == slot_binner.parity &&
+                tree_slot[t].context_id == slot_binner.context_id)
+    );
+  end
+
   // Port events at E9
   kw_record_t       record;
   logic             outcome_record;
@@ -461,25 +508,30 @@ endmodule
 bind kw_top kw_fv_pipeline #(
     .CFG(CFG)
 ) u_fv_pipeline (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .reset_n        (reset_n),
-    .s_axis_tvalid  (s_axis_tvalid),
-    .s_axis_tready  (s_axis_tready),
-    .s_axis_tlast   (s_axis_tlast),
-    .s_axis_error   (s_axis_tuser[0]),
-    .slot_extract   (slot_extract),
-    .slot_instcam   (slot_instcam),
-    .slot_state     (slot_state),
-    .slot_feature   (slot_feature),
-    .slot_binner    (slot_binner),
-    .slot_leaf      (u_tree.slot_leaf_q),
-    .slot_tree      (slot_tree),
-    .feature_context(u_feature.context_e3),
-    .m_dec_valid    (m_dec_valid),
-    .m_dec_data     (m_dec_data),
-    .count_align    (count_align),
-    .retire         (retire),
-    .record_due     (u_align.record_valid),
-    .retract_due    (u_align.retract_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reset_n          (reset_n),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tready    (s_axis_tready),
+    .s_axis_tlast     (s_axis_tlast),
+    .s_axis_error     (s_axis_tuser[0]),
+    .slot_extract     (slot_extract),
+    .slot_instcam     (slot_instcam),
+    .slot_state       (slot_state),
+    .slot_feature     (slot_feature),
+    .slot_binner      (slot_binner),
+    .slot_leaf        (u_tree.slot_leaf_q),
+    .slot_tree        (slot_tree),
+    .feature_context  (u_feature.context_e3),
+    .map_context      (map_context),
+    .lane_context     (lane_context),
+    .tree_slot        (tree_slot),
+    .m_dec_valid      (m_dec_valid),
+    .m_dec_data       (m_dec_data),
+    .count_align      (count_align),
+    .retire           (retire),
+    .record_due       (u_align.record_valid),
+    .retract_due      (u_align.retract_valid),
+    .cam_commit       (cam_commit),
+    .cam_commit_copies(cam_commit_copies)
 );

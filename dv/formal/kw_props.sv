@@ -18,12 +18,26 @@ module kw_props
     ingress_tag,
     frame_status,
     context_state,
+    context_request,
+    context_response,
     shadow_write,
+    readback_request,
+    readback_late,
     accept,
     retire,
     controller_state,
     inflight_even,
     inflight_odd,
+    shadow_read_stage,
+    fetch_active,
+    fetch_group,
+    scan_start,
+    request_scan,
+    scan_flight,
+    beat_valid,
+    scan_done,
+    cam_commit,
+    cam_commit_copies,
     split_phase,
     split_lookup,
     split_offset,
@@ -39,6 +53,9 @@ module kw_props
     slot_leaf,
     slot_tree,
     feature_context,
+    map_context,
+    lane_context,
+    tree_slot,
     m_dec_valid,
     m_dec_data,
     count_align,
@@ -65,6 +82,11 @@ module kw_props
   localparam logic [MessageOffsetWidth-1:0] MaxOffset = '1;
   localparam logic [MessageOffsetWidth-1:0] LastFinish =
       MessageOffsetWidth'((1 << DescOffsetWidth) - 1 + 7);
+  localparam int unsigned LateStages = ReadbackLatency - 1;
+  localparam int unsigned ResponseCycles = ReadbackLatency + 2;
+  localparam int unsigned ShadowWriteEdges = 2;
+  localparam int unsigned AgeWidth = 4;
+  localparam int unsigned LastGroup = ImageWords / 4 - 1;
 
   input logic clk;
   input logic reset_n;
@@ -85,12 +107,28 @@ module kw_props
 
   // Context controller
   input ctxs_t context_state;
+  input regq_t context_request;
+  input regd_t context_response;
   input shw_t shadow_write;
+  input rbq_t readback_request;
+  input rbq_t readback_late;
   input acc_t accept;
   input ret_t retire;
   input kw_ctx_state_e controller_state;
   input logic [CountWidth-1:0] inflight_even;
   input logic [CountWidth-1:0] inflight_odd;
+  input logic [ReadbackLatency:0] shadow_read_stage;
+  input logic fetch_active;
+  input logic [ImageAddrWidth-3:0] fetch_group;
+  input logic scan_start;
+  input logic request_scan;
+  input logic [ReadbackLatency-1:0] scan_flight;
+  input logic beat_valid;
+  input logic scan_done;
+
+  // CAM commit and its copies
+  input commit_t cam_commit;
+  input commit_copies_t cam_commit_copies;
 
   // Delineation state of kw_msgsplit and its message map at E1
   input logic [1:0] split_phase;
@@ -112,6 +150,9 @@ module kw_props
   input slot_t slot_leaf;
   input slot_t slot_tree;
   input logic feature_context;
+  input context_copies_t map_context;
+  input context_copies_t lane_context;
+  input tslot_bus_t tree_slot;
 
   // Port register and counter events at E9
   input logic m_dec_valid;
@@ -349,6 +390,24 @@ module kw_props
         resolved_any_q      <= 1'b1;
         resolved_sequence_q <= resolved_sequence;
       end
+    end
+  end
+
+  // Track the open register request of kw_ctx and its age
+  logic                request_open_q;
+  logic [AgeWidth-1:0] request_age_q;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      request_open_q <= 1'b0;
+      request_age_q  <= '0;
+    end else if (context_request.valid) begin
+      request_open_q <= 1'b1;
+      request_age_q  <= AgeWidth'(1);
+    end else if (context_response.valid) begin
+      request_open_q <= 1'b0;
+    end else if (request_open_q && request_age_q != '1) begin
+      request_age_q <= request_age_q + 1'b1;
     end
   end
 
@@ -858,6 +917,27 @@ module kw_props
       slot_instcam.valid |-> feature_context == slot_instcam.context_id)
   else $error("kw_props: kw_feature selects another context at E3");
 
+  for (genvar g = 0; g < ComparatorCopies; g++) begin : g_comparator_copy
+    a_map_context_at_state :
+    assert property (@(posedge clk) disable iff (!reset_n)
+        slot_state.valid |-> map_context[g] == slot_state.context_id)
+    else $error("kw_props: map context copy %0d differs from the E4 slot", g);
+
+    a_lane_context_at_feature :
+    assert property (@(posedge clk) disable iff (!reset_n)
+        slot_feature.valid |-> lane_context[g] == slot_feature.context_id)
+    else $error("kw_props: lane context copy %0d differs from the E5 slot", g);
+  end
+
+  for (genvar t = 0; t < CFG.trees; t++) begin : g_tree_copy
+    a_tree_slot_at_binner :
+    assert property (@(posedge clk) disable iff (!reset_n)
+        tree_slot[t].valid == slot_binner.valid && tree_slot[t].first == slot_binner.first &&
+        tree_slot[t].parity == slot_binner.parity &&
+        tree_slot[t].context_id == slot_binner.context_id)
+    else $error("kw_props: slot copy of tree %0d differs from the E6 slot", t);
+  end
+
   a_record_context_id :
   assert property (@(posedge clk) disable iff (!reset_n || !settled)
       outcome_record |-> record.context_id == $past(
@@ -919,6 +999,53 @@ module kw_props
       shadow_write.valid |-> count_q[shadow_write.copy] == '0)
   else $error("kw_props: shadow write to a copy with messages in flight");
 
+  // Register access, readback and scan of kw_ctx
+  a_response_after_request :
+  assert property (@(posedge clk) disable iff (!reset_n) context_response.valid |-> request_open_q)
+  else $error("kw_props: kw_ctx response without an open request");
+
+  a_response_in_time :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      request_open_q |-> request_age_q <= AgeWidth'(ResponseCycles))
+  else $error("kw_props: kw_ctx request open longer than %0d cycles", ResponseCycles);
+
+  a_shadow_read_in_stage :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      shadow_read_stage == (request_open_q && !context_response.valid ?
+      (ReadbackLatency + 1)'(1) << (request_age_q - 1'b1) : '0))
+  else $error("kw_props: a shadow read is not in the stage of its age");
+
+  a_readback_late_delay :
+  assert property (@(posedge clk) disable iff (!reset_n || !settled) readback_late == $past(
+      readback_request, LateStages
+  ))
+  else
+    $error(
+        "kw_props: the late readback request is not the request of %0d cycles before", LateStages
+    );
+
+  a_readback_after_shadow_write :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      shadow_write.valid |-> !readback_request.valid [* ShadowWriteEdges])
+  else $error("kw_props: readback request within %0d cycles of a shadow write", ShadowWriteEdges);
+
+  a_scan_only_while_scanning :
+  assert property (@(posedge clk) disable iff (!reset_n) controller_state != CTX_SCANNING |->
+      !scan_start && !fetch_active && !request_scan && scan_flight == '0 && !beat_valid &&
+      !scan_done)
+  else $error("kw_props: scan activity outside SCANNING");
+
+  a_fetch_while_scanning :
+  assert property (@(posedge clk) disable iff (!reset_n) fetch_active |->
+      controller_state == CTX_SCANNING && fetch_group <= (ImageAddrWidth - 2)'(LastGroup))
+  else $error("kw_props: scan fetch outside SCANNING or past the last group");
+
+  for (genvar g = 0; g < InstrumentCopies; g++) begin : g_commit_copy
+    a_commit_copies_agree :
+    assert property (@(posedge clk) disable iff (!reset_n) cam_commit_copies[g] == cam_commit)
+    else $error("kw_props: CAM commit copy %0d differs from the commit", g);
+  end
+
   a_shadow_write_idle_copy :
   assert property (@(posedge clk) disable iff (!reset_n) shadow_write.valid |->
       !(split_open_q && split_context_q == shadow_write.copy) &&
@@ -946,12 +1073,26 @@ bind kw_top kw_props #(
     .ingress_tag      (u_ingress.tag_q),
     .frame_status     (frame_status),
     .context_state    (context_state),
+    .context_request  (context_request),
+    .context_response (context_response),
     .shadow_write     (shadow_write),
+    .readback_request (readback_request),
+    .readback_late    (readback_late),
     .accept           (accept),
     .retire           (retire),
     .controller_state (u_ctx.state),
     .inflight_even    (u_ctx.inflight[0]),
     .inflight_odd     (u_ctx.inflight[1]),
+    .shadow_read_stage(u_ctx.shadow_read_stage),
+    .fetch_active     (u_ctx.fetch_active),
+    .fetch_group      (u_ctx.fetch_group),
+    .scan_start       (u_ctx.scan_start),
+    .request_scan     (u_ctx.request_scan),
+    .scan_flight      (u_ctx.scan_flight),
+    .beat_valid       (u_ctx.beat_valid),
+    .scan_done        (u_ctx.scan_done),
+    .cam_commit       (cam_commit),
+    .cam_commit_copies(cam_commit_copies),
     .split_phase      (u_msgsplit.phase_q),
     .split_lookup     (u_msgsplit.lookup_q),
     .split_offset     (u_msgsplit.offset_q),
@@ -967,6 +1108,9 @@ bind kw_top kw_props #(
     .slot_leaf        (u_tree.slot_leaf_q),
     .slot_tree        (slot_tree),
     .feature_context  (u_feature.context_e3),
+    .map_context      (map_context),
+    .lane_context     (lane_context),
+    .tree_slot        (tree_slot),
     .m_dec_valid      (m_dec_valid),
     .m_dec_data       (m_dec_data),
     .count_align      (count_align),

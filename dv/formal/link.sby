@@ -18,7 +18,7 @@ hierarchy -top kw_top
 proc
 flatten
 delete -port kw_top/o:*
-cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit w:key_request w:lane_select w:field_lanes
+cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit w:cam_commit_copies w:key_request w:lane_select w:field_lanes
 opt_clean
 prep -top kw_top
 

@@ -18,7 +18,7 @@ hierarchy -top kw_top
 proc
 flatten
 delete -port kw_top/o:*
-cutpoint w:slot_extract w:key_request w:lane_select w:field_lanes w:score w:cam_commit
+cutpoint w:slot_extract w:key_request w:lane_select w:field_lanes w:score w:cam_commit w:cam_commit_copies
 opt_clean
 prep -top kw_top
 

@@ -321,7 +321,7 @@
     model_valid = 1;
     swap_count++;
 
-    // Draining: a probe counts when the state is still DRAINING after it
+    // Draining: a probe counts when it is refused or the state is still DRAINING after it
     reg_read(REG_CTX_STATUS, 0, status);
     while (status[1:0] == CTX_DRAINING) begin
       int unsigned kind = 0;
@@ -332,6 +332,10 @@
       reg_read(REG_CTX_STATUS, 0, after);
       if (after[1:0] == CTX_DRAINING) begin
         if (resp != 2'b10) fail($sformatf("%s while draining got response %0d", probe_names[kind], resp));
+        drained[kind]++;
+      end else if (resp == 2'b10) begin
+        // Count a refusal that the status read came too late to see. Every probe is accepted in
+        // IDLE, so a refusal after DRAINING was read means that the probe ran while draining.
         drained[kind]++;
       end else if (resp == 2'b00) begin
         // The swap ended first; undo what the access did

@@ -379,9 +379,10 @@ forwards the context registers and the shadow window to ``kw_ctx``, ``INST_CAM``
 ``kw_ctx`` answers a shadow read five cycles after its request, and ``kw_instcam`` an ``INST_CAM``
 read three cycles after its query, through a registered copy of the query and an answer register in
 each group of 64 entries. A shadow write reaches every unit's register within two edges of
-``shw_t``, and the next access can reach ``kw_ctx`` no earlier than two cycles after the write's
-response, so a read or an ARM that follows a write's response always sees it. ``kw_ctx`` asserts
-this spacing.
+``shw_t``. ``kw_ctx`` answers a shadow write in the cycle in which it drives ``shw_t`` and takes its
+next request no earlier than the following cycle, so no readback request comes within two cycles of
+a shadow write, and ``kw_ctx`` asserts this. Through ``kw_csr`` and ``kw_axil_slave`` the gap is at
+least five cycles. ``kw_csr`` waits for the answer of ``kw_ctx`` without a time limit.
 
 The 21 counters are 64-bit registers that add the event counts of their cycle. A ``LO`` read
 returns the low half as it stood before that cycle's increment and copies the high half into the one

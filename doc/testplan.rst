@@ -993,8 +993,9 @@ by their first beats.
 
 Each unit selects its model copy with the ``context_id`` of a slot that these properties cover:
 ``kw_extract`` with the message map (E1), ``kw_feature`` with the E2 slot and its own E3 register,
-``kw_state`` with the E3 slot, ``kw_binner`` with the E4 and E5 slots, ``kw_node`` with the E6 slot
-and ``kw_tree`` with the E6 and E7 slots. This list was read from the RTL and is not checked by a
+``kw_state`` with the E3 slot, ``kw_binner`` with its context copies from ``kw_feature``
+(``map_context_at_state``, ``lane_context_at_feature``), ``kw_node`` and ``kw_tree`` with their
+per-tree copies of the E6 slot (``tree_slot_at_binner``), and ``kw_tree`` with the E7 slot. This list was read from the RTL and is not checked by a
 tool, so a new select must be added to it and to the harness.
 
 .. list-table:: Assumptions
@@ -1021,6 +1022,9 @@ tool, so a new select must be added to it and to the harness.
    * - fewer than 255 messages of one context in flight
      - context
      - link
+   * - every CAM commit copy equals the commit (``assume_commit_copy``)
+     - pipeline, link
+     - context (``commit_copies_agree``), and ``a_commit_copies_agree`` in simulation
    * - a valid E1 slot of a known type whose trigger is enabled has a trigger end of at most 262
        (``finish_written``)
      - messages
@@ -1050,44 +1054,44 @@ The harnesses reach these signals inside units by name: ``u_ingress.first_q``,
 ``u_extract.trigger_desc``, ``u_extract.slot_entry``, ``u_feature.context_e3``,
 ``u_tree.slot_leaf_q``, ``u_align.record_valid``, ``u_align.retract_valid``,
 ``u_align.errored_q``, ``u_align.sent_q``, ``u_align.error_valid_q``, ``u_align.error_tag_q``,
-``u_ctx.state`` and ``u_ctx.inflight``. The ``.sby`` files free the ``kw_top`` nets named in the
-table above. A rename of any of them must be followed in ``dv/formal/``.
+``u_ctx.state``, ``u_ctx.inflight``, ``u_ctx.shadow_read_stage``, ``u_ctx.fetch_active``,
+``u_ctx.fetch_group``, ``u_ctx.scan_start``, ``u_ctx.request_scan``, ``u_ctx.scan_flight``,
+``u_ctx.beat_valid`` and ``u_ctx.scan_done``, and the ``kw_top`` nets ``map_context``,
+``lane_context`` and ``tree_slot``. The ``.sby`` files free the ``kw_top`` nets named in the table
+above, and the pipeline and link proofs also free ``cam_commit_copies``. A rename of any of them must be followed in ``dv/formal/``.
 
 Every proof property except ``frames_counted``, which checks only the harness's own count, and
 every assumption above are also written as a concurrent SVA property (``a_`` and the same name) in
 ``kw_props``, which ``dv/formal/kw_props.sv`` binds into ``kw_top`` in every top-level test. The
 assumption that shadow writes avoid open messages is ``a_shadow_write_idle_copy`` there.
 
-The table below comes from ``make formal BUILD_DIR=build FORMAL_JOBS=2`` on this RTL, run twice
-on an 8-core machine that three layouts and other jobs kept at a load of about 15. The second run
-took 79 s in all and gave the times in the table. The first took 149 s with the same results,
-because its first two tasks each spent about 76 s building their model. Both proved all 79
-properties and reached all 13 cover points.
+The table below comes from ``make formal`` with three jobs on this RTL, on an 8-core machine shared
+with layouts and simulations. It proved all 90 properties and reached all 15 cover points in 107 s.
 
-.. list-table:: Results of ``make formal`` with two jobs on a shared machine
+.. list-table:: Results of ``make formal`` with three jobs on a shared machine
    :header-rows: 1
 
    * - Proof
      - Result
-     - Time
+     - Time (prove, cover)
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 8 s, 11 s
+     - 18 s, 30 s
    * - ``messages``
      - 20 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 16 s, 17 s
+     - 17 s, 42 s
    * - ``pipeline``
-     - 15 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
+     - 18 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
        reached
-     - 9 s, 19 s
+     - 18 s, 41 s
    * - ``context``
-     - 4 properties proved (k-induction, depth 4) under the assumptions above, 1 cover point
+     - 12 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 8 s, 6 s
+     - 20 s, 25 s
    * - ``link``
      - 29 properties proved (k-induction, depth 12), 3 cover points reached
-     - 23 s, 24 s
+     - 26 s, 46 s
 
 Mutants
 -------

@@ -37,11 +37,9 @@ wire load). Only data pins and outputs are checked, because the reset net is not
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-unit UNIT=<unit>`` runs on this RTL, one unit at a time on a
-machine shared with layout jobs. Every unit but ``kw_binner`` was run again on this RTL and gave
-the same figures as before, except ``kw_node`` (its node walk is now a loop) and ``kw_tree`` (its
-side of the node to tree crossing is now 1,000 ps). The ``kw_binner`` figures come from an earlier
-run on the same RTL.
+The figures come from ``make synth-unit UNIT=<unit>`` runs of every unit on this RTL and these
+constraints, one unit at a time with ``NUM_CORES=2`` on a machine shared with layouts and
+simulations. ``make synth-unit UNIT=kw_front`` was not run on this RTL.
 
 .. list-table:: ``make synth-unit UNIT=<unit>`` at the shipped size
    :header-rows: 1
@@ -56,88 +54,85 @@ run on the same RTL.
      - 7,742
      - 2,097
      - 1,356
-     - +532.0
-     -
+     - +524.9
+     - -
    * - ``kw_msgsplit``
      - 2,550
      - 258
      - 314
-     - +723.1
-     -
+     - +719.1
+     - -
    * - ``kw_extract``
-     - 94,236
-     - 9,897
-     - 11,247
-     - +682.7
-     -
-   * - ``kw_front`` (the three above)
-     - 104,877
-     - 12,251
-     - 12,892
-     - +1,053.5
-     -
+     - 95,137
+     - 10,092
+     - 11,355
+     - +643.2
+     - 4 key copies
    * - ``kw_instcam``
-     - 118,714
-     - 16,808
-     - 15,985
-     - +508.4
-     -
+     - 119,699
+     - 17,108
+     - 16,155
+     - -127.2
+     - the ``ram_read_o`` side of the CAM to state RAM crossing, see below
    * - ``kw_state``
      - 38,610
      - 4,848
      - 10,555
-     - +397.1
+     - +181.5
      - 20 RAM tiles
    * - ``kw_feature``
-     - 135,840
-     - 5,146
-     - 14,235
-     - +938.1
-     -
+     - 167,542
+     - 20,896
+     - 20,936
+     - +832.9
+     - 32 copies of the map and lanes
    * - ``kw_binner``
-     - 1,399,247
-     - 60,998
-     - 148,077
-     - +711.9
-     - The generate form of the comparators of each row gave 1,404,911 cells and +716.4 ps.
+     - 1,421,587
+     - 73,154
+     - 152,721
+     - +561.3
+     - 32 copies of the bins and tree slot
    * - ``kw_node``
-     - 1,087,434
-     - 48,428
-     - 124,105
-     - +538.5
-     - The same with and without the constant propagation that ``syn/config.mk`` now sets for
-       ``kw_node``, because at this size no bin is constant. The run took 7.3 min and 4.2 GB, most
-       of it OpenSTA on the flat netlist.
+     - 1,091,146
+     - 50,636
+     - 125,108
+     - +503.3
+     - -
    * - ``kw_tree``
-     - 503,284
-     - 66,506
-     - 61,614
-     - +468.0
-     - 20 min, 1.9 GB
+     - 507,257
+     - 69,545
+     - 62,820
+     - +522.5
+     - -
    * - ``kw_align``
      - 22,803
      - 3,856
      - 3,052
-     - +719.8
-     -
+     - +711.5
+     - -
    * - ``kw_ctx``
-     - 4,863
-     - 511
-     - 676
-     - +1,624.0
-     -
+     - 4,903
+     - 544
+     - 690
+     - +1,666.1
+     - -
    * - ``kw_csr``
-     - 15,084
-     - 2,725
-     - 2,185
-     - +1,558.0
-     -
+     - 16,082
+     - 2,950
+     - 2,326
+     - +1,468.4
+     - 4 commit copies
+
+``kw_instcam`` misses before placement on its side of the CAM to state RAM crossing. Its output
+gate is an unsized x1 cell, and ``syn/kw.sdc`` now loads ``ram_read_o`` with the 93.7 fF of the
+20 RAM address pins that it drives in ``kw_state``. Before these loads the side had +508.4 ps with
+3 fF. Layout sizes that gate, but ``kw_instcam`` has not been laid out at these constraints.
 
 Stage edges
 ~~~~~~~~~~~
 
 The table gives, for each stage edge, the worst setup slack of the paths that end there, from the
-same ``make synth-unit`` runs.
+same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units).
 
 .. list-table:: Worst setup slack per stage edge
    :header-rows: 1
@@ -146,57 +141,185 @@ same ``make synth-unit`` runs.
      - Slack (ps)
      - Unit and path
    * - E0
-     - +2,144.0
-     - ``kw_ingress``, ``s_axis_tvalid`` to its capture flop with no logic between (the data,
-       keep, last and user bits have +2,157.6)
+     - +2,137.3
+     - ``kw_ingress``, ``s_axis_tvalid`` to its capture flop with no logic between
    * - E1
-     - +1,089.9
-     - ``kw_front``, type entry registers of ``kw_extract`` (alone, ``kw_msgsplit`` has +723.1
-       from the payload end crossing and ``kw_extract`` +775.8)
+     - +643.2
+     - ``kw_extract``, type entry registers (``kw_msgsplit`` +719.1 from the payload end
+       crossing)
    * - E2
-     - +1,053.5
-     - ``kw_front``, field overflow count of ``kw_extract`` (alone, ``kw_extract`` has +682.7 on
-       the field overflow count and +979.1 on the lane selects)
+     - +645.3
+     - ``kw_extract``, field overflow count (lane selects +903.1, key copies +1,244.5)
    * - E3
-     - +397.1
-     - ``kw_state``, the state RAM side of the CAM crossing (the ``kw_instcam`` side has +508.4)
+     - +181.5
+     - ``kw_state``, the state RAM side of the CAM crossing (the ``kw_instcam`` side has -127.2,
+       see above)
    * - E4
-     - +1,265.9
-     - ``kw_feature``, field minus offset (``kw_state`` +1,352.8)
+     - +1,325.0
+     - ``kw_feature``, field minus offset (``kw_state`` +1,333.7)
    * - E5
-     - +1,176.9
-     - ``kw_feature``, feature values (``kw_state`` +1,277.5). The ``kw_binner`` lane selects
-       were not timed in its last run.
+     - +890.7
+     - ``kw_feature``, feature values. The ``kw_binner`` comparator lane selects have +1,606.0
    * - E6
-     - +711.9
-     - ``kw_binner``, bins per feature
+     - +561.3
+     - ``kw_binner``, the per-tree copies of the bins
    * - E7
-     - +468.0
-     - ``kw_tree`` side of the node to tree crossing (``dirs_t``, 1,000 ps), through the leaf
-       select to the leaf registers. The ``kw_node`` side (1,780 ps) has +538.5 and the node banks
-       +1,516.7.
+     - +503.3
+     - ``kw_node`` side of the node to tree crossing (``dirs_t``, 1,780 ps). The ``kw_tree`` side
+       (1,000 ps, through the leaf select to the leaf registers) has +522.5 and the node banks
+       +1,487.7
    * - E8
-     - +1,768.5
-     - ``kw_tree``, carry-save sum with the action thresholds (the threshold sums of each
-       instrument)
+     - +1,799.8
+     - ``kw_tree``, carry-save sum with the action thresholds
    * - E9
-     - +719.8
-     - ``kw_align``, from the ``score_t`` crossing to the port register (the side of
-       ``kw_tree`` has +983.5)
+     - +711.5
+     - ``kw_align``, from the ``score_t`` crossing to the port register (the side of ``kw_tree``
+       has +918.9)
    * - E10
-     - +2,005.0
+     - +2,022.2
      - ``kw_align``, from the port register to ``m_dec_data``
 
-Drive of the node to tree crossing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Register copies in synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``kw_node`` side of the crossing is timed with the context id of ``slot_i`` driven ideally, as
-every input port is. That bit reaches 96 loads, three per tree. Driven by one ``BUFx12f`` the side
-keeps +421.9 ps, and driven by one ``BUFx2`` it drops to -56.4 ps. These two figures come from
-OpenSTA run by hand on the flattened netlist of ``make synth-unit UNIT=kw_node``, with
-``set_driving_cell`` on that port, and not from a make target. The crossing therefore relies on the
-layout of the whole block buffering that net, and no layout here shows it at the shipped size. Only
-the reduced layout build (one tree) of ``kw_node`` has been laid out.
+The register copies of the design (see Register copies in the design guide) share their inputs, so
+synthesis would merge each set of copies back into one flop. Every copy is declared
+``(* keep *)``. ``scripts/extract_unit.tcl`` gives the flops that drive such a variable the keep
+attribute and writes the unit netlist with that attribute alone, which the flow's readers pass to
+the flops. For a unit without copies the netlist is the same, character for character, as the one
+written without attributes (checked for ``kw_state``, ``kw_msgsplit``, ``kw_align`` and
+``kw_ingress`` at ``KW_CFG_PNR``). At ``KW_CFG_PNR`` the four commit copies of ``kw_csr`` add 225
+flops after synthesis, as they should.
+
+Fan-out
+~~~~~~~
+
+After every synthesis the timing step counts the loads of each flop output, input port and gate
+output, through the buffers and inverters below it, because ABC splits every net into trees of at
+most 10 pins. Clock pins, asynchronous set and reset pins and tie cells are counted apart. A
+flop, port or RAM pin is named without its bus and generate indices, and a gate, or a flop that
+synthesis named itself, is named after the flops, RAM outputs and ports that feed it. Drivers of
+more than 10 loads are written to ``fanout.txt`` beside the netlist, with a hash of the RTL and of
+``syn/config.mk``.
+
+``make fanout`` compares the shipped build of each unit (from ``make synth-unit``) with its layout
+build, which it synthesizes when its figures are missing or come from other RTL. It prints the
+largest fan-out of each unit at both builds and every driver that drives more loads at the shipped
+build than its signal does at the layout build, all of them in ``<BUILD_DIR>/syn/fanout.md``. It
+fails on a unit without figures at either build and on any such driver.
+
+The table comes from ``make fanout`` on this RTL, after ``make synth-unit`` of every unit. The
+target fails, because 26,361 drivers at the shipped build drive more loads than their signal does
+at the layout build.
+
+.. list-table:: ``make fanout``
+   :header-rows: 1
+
+   * - Unit
+     - Largest fan-out, shipped build
+     - Driver
+     - Layout build
+     - Largest fan-out, layout build
+     - Drivers over the layout build
+   * - ``kw_ingress``
+     - 1,001
+     - gate of ``ready_seen_q``, ``tvalid_q``
+     - ``KW_CFG_PNR``
+     - 1,001
+     - 0
+   * - ``kw_msgsplit``
+     - 310
+     - flop ``length_position_q``
+     - ``KW_CFG_PNR``
+     - 310
+     - 0
+   * - ``kw_extract``
+     - 7,712
+     - port ``readback_i``
+     - ``KW_CFG_PNR_REDUCED``
+     - 1,016
+     - 100
+   * - ``kw_instcam``
+     - 4,160
+     - flop ``query_q``
+     - ``KW_CFG_PNR_REDUCED``
+     - 4,160
+     - 50
+   * - ``kw_state``
+     - 1,793
+     - port ``slot_i``
+     - ``KW_CFG_PNR``
+     - 1,793
+     - 0
+   * - ``kw_feature``
+     - 2,880
+     - port ``readback_i``
+     - ``KW_CFG_PNR_REDUCED``
+     - 704
+     - 2,559
+   * - ``kw_binner``
+     - 1,728
+     - flop ``request_address_q``
+     - ``KW_CFG_PNR_REDUCED``
+     - 2,048
+     - 12,279
+   * - ``kw_node``
+     - 5,531
+     - port ``slot_i`` (context of one tree)
+     - ``KW_CFG_PNR_REDUCED``
+     - 2,270
+     - 11,267
+   * - ``kw_tree``
+     - 2,048
+     - port ``tree_slot_i`` (context of one tree)
+     - ``KW_CFG_PNR_REDUCED``
+     - 2,048
+     - 92
+   * - ``kw_align``
+     - 2,050
+     - flop ``u_log_fifo.read_pointer_q``
+     - ``KW_CFG_PNR``
+     - 2,050
+     - 0
+   * - ``kw_ctx``
+     - 257
+     - flop ``scan_flight``
+     - ``KW_CFG_PNR``
+     - 257
+     - 0
+   * - ``kw_csr``
+     - 2,079
+     - flop ``act_index``
+     - ``KW_CFG_PNR``
+     - 2,084
+     - 14
+
+Most of the drivers over the layout build drive loads that grow with the number of features,
+types, descriptors or lanes, which the reduced layout build shrinks and the register copies do
+not divide: the context and bin selects of the node copies in ``kw_node`` (32 features against 8),
+the map and context selects of each comparator group in ``kw_binner``, the per-feature logic of
+``kw_feature`` and the type table of ``kw_extract``. The inputs that feed the register copies
+(``shadow_i`` and ``readback_i`` in ``kw_binner``, ``kw_node`` and ``kw_tree``, and the sources of
+the copies in ``kw_feature`` and ``kw_binner``) drive one flop per copy, 32 at the shipped size.
+Some rows compare a flop with a differently named register of the other build (``query_q`` of
+``kw_instcam`` is ``u_entry_mux.select_i`` at the layout build), because the names come from
+synthesis.
+
+Port drive and load
+~~~~~~~~~~~~~~~~~~~
+
+Every input is driven by ``INVx1``, which drives a port from the ``QN`` pin of a register after
+synthesis. The consumer side of each combinational crossing is driven by ``BUFx4f``, because the
+producer is timed against the whole far load and its layout sizes the last gate for it. Every
+output is loaded with the pin capacitance of the far port's net at the shipped build, as
+``scripts/fanout_table.py ports`` reports it from the fan-out data. Loads behind the far unit's
+first buffers are timed inside that unit. Ports into ``kw_binner``, ``kw_node`` and ``kw_tree``
+take the figure of one tree or comparator group, which one register copy drives at the shipped
+build. Top-level outputs are loaded with one register input (0.5 fF). ``syn/kw.sdc`` gives the
+value and its reason beside each port, and it stops on an output that has no load.
+
+Every stage edge of a unit listed in ``kw_stage_edges`` of ``syn/stages.tcl`` needs a figure. The
+timing step and ``scripts/synth_table.py`` both fail on an edge or a group without one.
 
 Gate-level netlist
 ~~~~~~~~~~~~~~~~~~

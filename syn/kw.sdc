@@ -160,7 +160,7 @@ kw_load kw_msgsplit count_o* 1.4      ;# count_split_i of kw_csr
 
 # kw_extract
 kw_load kw_extract slot_o* 11.6       ;# slot_i of kw_instcam (3.9) and slot_early_i of kw_feature
-kw_load kw_extract key_o* 4.2         ;# key_i of one group of 64 CAM entries (layout build)
+kw_load kw_extract key_o* 3.9         ;# key_i of one group of 64 CAM entries
 kw_load kw_extract select_o* 2.4      ;# select_i of kw_feature
 kw_load kw_extract field_o* 12.0      ;# field_i of kw_state (3.8) and kw_feature (8.2)
 kw_load kw_extract readback_o* 1.1    ;# readback_extract_i of kw_ctx
@@ -178,18 +178,18 @@ kw_load kw_state act_data_o* 1.9      ;# act_data_i of kw_csr
 kw_load kw_state readback_o* 1.0      ;# readback_state_i of kw_ctx
 
 # kw_feature
-kw_load kw_feature lane_o* 30.6       ;# lane_i of one comparator group of kw_binner
-kw_load kw_feature map_o* 17.0        ;# map_i of one comparator group of kw_binner
-kw_load kw_feature lane_context_o* 44.4 ;# context of a comparator group, as slot_i of kw_binner
-kw_load kw_feature map_context_o* 30.2 ;# context of a comparator group, as slot_map_i of kw_binner
-kw_load kw_feature slot_o* 44.4       ;# slot_i of kw_binner
+kw_load kw_feature lane_o* 4.3        ;# lane_i of one comparator group of kw_binner
+kw_load kw_feature map_o* 3.1         ;# map_i of one comparator group of kw_binner
+kw_load kw_feature lane_context_o* 0.6 ;# lane_context_i of one comparator group of kw_binner
+kw_load kw_feature map_context_o* 2.1 ;# map_context_i of one comparator group of kw_binner
+kw_load kw_feature slot_o* 16.9       ;# slot_i of kw_binner, into 32 tree slot copies
 kw_load kw_feature readback_o* 0.5    ;# readback_feature_i of kw_ctx
 kw_load kw_feature count_o* 2.5       ;# count_feature_i of kw_csr
 
 # kw_binner
-kw_load kw_binner bin_o* 4.4          ;# bin_i of the kw_node banks of one tree
-kw_load kw_binner tree_slot_o* 5.3    ;# slot_i of kw_node (4.2) and of kw_tree (1.1), per tree
-kw_load kw_binner slot_o* 1.1         ;# slot_i of kw_tree
+kw_load kw_binner bin_o* 4.3          ;# bin_i of the kw_node banks of one tree
+kw_load kw_binner tree_slot_o* 4.8    ;# slot_i of kw_node (3.8) and tree_slot_i of kw_tree (1.0)
+kw_load kw_binner slot_o* 0.5         ;# slot_i of kw_tree
 kw_load kw_binner readback_o* 0.6     ;# readback_binner_i of kw_ctx
 
 # kw_node
@@ -206,11 +206,11 @@ kw_load kw_align retire_o* 3.5        ;# retire_i of kw_ctx
 kw_load kw_align count_o* 2.4         ;# count_align_i of kw_csr
 
 # kw_ctx
-# shadow_i of kw_extract (4.6), kw_state (3.8), kw_feature (4.2), kw_binner (35.1), kw_node (4.4)
-# and kw_tree (3.7)
-kw_load kw_ctx shadow_o* 55.8
-# readback_i of kw_binner (2.8), kw_node (4.4) and kw_tree (3.1)
-kw_load kw_ctx readback_o* 10.3
+# shadow_i of kw_extract (4.6), kw_state (3.8), kw_feature (4.2), and the copy registers of
+# kw_binner (16.9), kw_node (16.8) and kw_tree (17.3)
+kw_load kw_ctx shadow_o* 63.6
+# readback_i into the copy registers of kw_binner (16.9), kw_node (16.8) and kw_tree (17.2)
+kw_load kw_ctx readback_o* 50.9
 # readback_i of kw_extract (3.2), kw_state (4.1) and kw_feature (0.6)
 kw_load kw_ctx readback_late_o* 7.9
 kw_load kw_ctx ctx_o* 2.4             ;# ctx_i of kw_msgsplit (1.9) and kw_extract (0.5)
@@ -221,7 +221,7 @@ kw_load kw_ctx count_o* 1.9           ;# count_ctx_i of kw_csr
 kw_load kw_csr gcfg_o* 1.0            ;# gcfg_i of kw_ingress (0.5) and kw_ctx (0.5)
 kw_load kw_csr ctx_reg_o* 3.6         ;# reg_i of kw_ctx
 kw_load kw_csr commit_o* 3.8          ;# commit_i of kw_state
-kw_load kw_csr cam_commit_o* 4.2      ;# commit_i of one group of 64 CAM entries (layout build)
+kw_load kw_csr cam_commit_o* 5.0      ;# commit_i of one group of 64 CAM entries
 kw_load kw_csr cam_query_o* 2.6       ;# query_i of kw_instcam
 kw_load kw_csr act_write_o* 20.0      ;# act_write_i of kw_state, with the write pins of 2 RAM tiles
 kw_load kw_csr act_query_o* 10.0      ;# act_query_i of kw_state, with the read pins of 2 RAM tiles

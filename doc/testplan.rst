@@ -442,7 +442,11 @@ Tests
        last message and at most 18 edges after it or after the flip (16 cycles, one edge for
        sampling ``irq`` and one for a registered ``irq``), unless a flip meets 8 old messages in
        flight, and unless each of decision, flagged pass, no key, CAM miss and unknown type is the
-       old context's last message, ending after the scan was last seen running, at some flip
+       old context's last message, ending after the scan was last seen running, at some flip.
+       Until every kind has been last, the testbench places a frame after each ARM so that a
+       message of a missing kind is the last one accepted before the flip, from the kinds that a
+       second model predicts for every message and the ARM to flip time that it measures from
+       ``CTX_SWAP_SEQ``, with up to eight swaps added
      - drain of every outcome kind, ``SWAPPED`` bound, rollback and reload after a failed ARM
    * - ``live_edges``
      - ``INST_ACT`` writes and ``INST_CAM`` commits (same key, new key, invalidating, with and

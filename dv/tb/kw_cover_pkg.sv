@@ -230,6 +230,9 @@ package kw_cover_pkg;
 
   kw_cover cover_handle;
 
+  // Samples are skipped while set, for model runs that only plan stimulus
+  bit cover_muted;
+
   function automatic kw_cover cov();
     if (cover_handle == null) cover_handle = new();
     return cover_handle;
@@ -239,6 +242,7 @@ package kw_cover_pkg;
 
   function automatic void cover_start(int unsigned start, int unsigned type_offset);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.alignment = int'(start % 16);
     c.type_offset = int'(type_offset);
     c.cg_start.sample();
@@ -246,6 +250,7 @@ package kw_cover_pkg;
 
   function automatic void cover_outcome(kw_outcome_e outcome);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.outcome = outcome;
     c.cg_outcome.sample();
   endfunction
@@ -253,6 +258,7 @@ package kw_cover_pkg;
   // Context of each accepted message, -1 without a model
   function automatic void cover_context(int frame, int context_id);
     kw_cover c = cov();
+    if (cover_muted) return;
     if (c.context_frame == frame && c.context_last != context_id) begin
       c.split_datagram = 1;
       c.cg_swap_in_datagram.sample();
@@ -264,6 +270,7 @@ package kw_cover_pkg;
   // First and last beat of each accepted message with its context, -1 without a model
   function automatic void cover_message_beats(int frame, int first_beat, int last_beat, int context_id);
     kw_cover c = cov();
+    if (cover_muted) return;
     if (c.beat_frame == frame && c.beat_last == first_beat && c.beat_context >= 0 && context_id >= 0) begin
       c.context_changed = c.beat_context != context_id;
       c.cg_swap_in_beat.sample();
@@ -277,6 +284,7 @@ package kw_cover_pkg;
   // came last since the message before it
   function automatic void cover_swap_message(int skipped);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.skipped_frame = skipped;
     c.cg_swap_after_reject.sample();
   endfunction
@@ -284,6 +292,7 @@ package kw_cover_pkg;
   // Beats are counted from the start of the frame, -1 when absent
   function automatic void cover_beats(int frame, int first_field_beat, int trigger_beat);
     kw_cover c = cov();
+    if (cover_muted) return;
     if (c.last_frame == frame && c.last_trigger_beat >= 0 && first_field_beat == c.last_trigger_beat) begin
       c.shared_beat = 1;
       c.cg_shared_beat.sample();
@@ -294,6 +303,7 @@ package kw_cover_pkg;
 
   function automatic void cover_truncation(bit truncated, bit triggered);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.truncated = truncated;
     c.triggered = triggered;
     c.cg_truncated.sample();
@@ -301,18 +311,21 @@ package kw_cover_pkg;
 
   function automatic void cover_feature(int range);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.feature_range = range;
     c.cg_saturation.sample();
   endfunction
 
   function automatic void cover_score(int range);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.score_range = range;
     c.cg_score.sample();
   endfunction
 
   function automatic void cover_node(bit present, bit right);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.feature_present = present;
     c.went_right = right;
     c.cg_default_direction.sample();
@@ -321,6 +334,7 @@ package kw_cover_pkg;
   // A state update of an instrument, with the edges of its key and last beats
   function automatic void cover_update(int instrument, longint key_edge, longint end_edge, bit discarded);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.update_discarded = discarded;
     c.cg_cam_rewrite.sample();
     if (c.update_end.exists(instrument) && key_edge >= c.update_end[instrument]) begin
@@ -332,12 +346,14 @@ package kw_cover_pkg;
 
   function automatic void cover_commit(bit clear);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.clear_state = clear;
     c.cg_commit.sample();
   endfunction
 
   function automatic void cover_errored_frame(int early, int suppressed, int span);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.early_records = early;
     c.suppressed = suppressed;
     c.drops_inside_span = early > 0 && span > early;
@@ -348,12 +364,14 @@ package kw_cover_pkg;
 
   function automatic void cover_log(int dropped);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.log_dropped = dropped;
     c.cg_log.sample();
   endfunction
 
   function automatic void cover_arm(int code);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.arm_code = code;
     c.cg_arm.sample();
   endfunction
@@ -361,6 +379,7 @@ package kw_cover_pkg;
   // Record fields on m_dec
   function automatic void cover_record(bit [127:0] record);
     kw_cover c = cov();
+    if (cover_muted) return;
     c.record_kind = int'(record[1:0]);
     c.record_action = int'(record[4:3]);
     c.record_context = int'(record[2]);

@@ -514,9 +514,293 @@
     longint flip_low;
     longint flip_high;
     longint swapped;
+    longint arm_edge;
+    int placed_kind;
+    int last_kind;
+    longint placed_idle;
+    bit learned;
   } drain_swap_t;
 
   drain_swap_t drain_swaps[$];
+
+  // Outcome kinds that must each be the old context's last message at some flip
+  localparam int unsigned DrainKinds[5] = '{
+      CNT_DEC_PASS,
+      CNT_FLAGGED_PASS,
+      CNT_DROP_NO_KEY,
+      CNT_DROP_CAM_MISS,
+      CNT_DROP_UNKNOWN
+  };
+
+  // Idle cycles kept in hand when a frame is queued ahead of a placed one
+  localparam longint PlaceMargin = 3;
+
+  // Outcome counter and beats of every message of each frame of the list, by the frame's line
+  int unsigned plan_first[int unsigned];
+  int unsigned plan_count[int unsigned];
+  int unsigned plan_reason[$];
+  int unsigned plan_accept[$];
+  int unsigned plan_end[$];
+
+  // Messages sent so far by sequence number, with the edges of their sixteenth and last bytes
+  int unsigned sent_walked;
+  int unsigned sent_reason[$];
+  longint sent_accept[$];
+  longint sent_end[$];
+
+  // Cycles from the ARM write to the first edge at which an accepted message takes the new context
+  longint flip_delay_low = -1;
+  longint flip_delay_high = -1;
+
+  // Latest edge, after the ARM write, at which the scan was seen running, and earliest at which
+  // the first read after the scan was taken
+  longint scan_seen_latest = -1;
+  longint scan_idle_earliest = -1;
+
+  // Kinds that were last of the old context, ending after the scan was last seen running
+  bit drain_reached[int unsigned];
+  int unsigned placements_missed;
+
+  // Idle cycles on the line ahead of the frame placed for the current swap, -1 before it is queued
+  longint placed_idle;
+
+  // Run the frames of the list through a model of their own, to learn the outcome kind and beats of
+  // every message. Types and keys are the same in every model of the test and no frame writes a
+  // live table, so the outcomes of a frame do not depend on when it is sent.
+  task automatic drain_plan(kw_image img);
+    kw_model scratch = new();
+    kw_swap_point sp = new();
+    kw_global g = feed.global_cfg;
+    longint at = edge_count + 64;
+    sp.seq = 0;
+    sp.ctx = active_copy;
+    sp.image = img;
+    scratch.writes = model.writes;
+    scratch.swaps.push_back(sp);
+    cover_muted = 1;
+    foreach (items[i]) begin
+      kw_frame fr;
+      int unsigned first;
+      if (items[i].framing != null) begin
+        g = items[i].framing;
+        continue;
+      end
+      if (items[i].frame.actions.size() > 0) fail("a frame of swap_drain writes a live table, so its outcomes would depend on when it is sent");
+      fr = new(items[i].frame);
+      fr.global_cfg = g;
+      fr.number = i;
+      fr.beats_sent = fr.beats();
+      foreach (fr.beat_edge[b]) fr.beat_edge[b] = at + longint'(b);
+      at += longint'(fr.beats()) + 16;
+      first = scratch.accepted.size();
+      scratch.process_frame(fr);
+      plan_first[items[i].frame.line] = plan_reason.size();
+      plan_count[items[i].frame.line] = scratch.accepted.size() - first;
+      for (int unsigned k = first; k < scratch.accepted.size(); k++) begin
+        plan_reason.push_back(scratch.accepted[k].reason);
+        plan_accept.push_back(int'(scratch.accepted[k].accept_edge - fr.beat_edge[0]));
+        plan_end.push_back(int'(scratch.accepted[k].end_edge - fr.beat_edge[0]));
+      end
+    end
+    cover_muted = 0;
+    $display("[tb] swap_drain: outcomes of %0d messages in %0d frame lines planned", plan_reason.size(), items.size());
+  endtask
+
+  // Number the messages of the frames sent since the last walk
+  function automatic void drain_walk();
+    while (sent_walked < stream.sent.size()) begin
+      kw_frame fr = stream.sent[sent_walked];
+      int unsigned line = fr.data.line;
+      if (!plan_count.exists(line)) begin
+        fail($sformatf("no planned outcomes for the frame of line %0d", line));
+        return;
+      end
+      for (int unsigned k = 0; k < plan_count[line]; k++) begin
+        int unsigned m = plan_first[line] + k;
+        sent_reason.push_back(plan_reason[m]);
+        sent_accept.push_back(fr.beat_edge[0] + longint'(plan_accept[m]));
+        sent_end.push_back(fr.beat_edge[0] + longint'(plan_end[m]));
+      end
+      sent_walked++;
+    end
+  endfunction
+
+  // Narrow the flip delay with every swap whose first new message has been sent
+  function automatic void drain_learn();
+    drain_walk();
+    foreach (drain_swaps[j]) begin
+      longint low;
+      longint high;
+      if (drain_swaps[j].learned || drain_swaps[j].seq == 0 || drain_swaps[j].seq >= sent_accept.size()) continue;
+      low = sent_accept[drain_swaps[j].seq-1] - drain_swaps[j].arm_edge + 1;
+      high = sent_accept[drain_swaps[j].seq] - drain_swaps[j].arm_edge;
+      drain_swaps[j].learned = 1;
+      if (flip_delay_high >= 0 && (low > flip_delay_high || high < flip_delay_low))
+        $display("[tb] flip delay %0d to %0d of the swap at seq %0d misses %0d to %0d of the earlier swaps", low, high,
+                 drain_swaps[j].seq, flip_delay_low, flip_delay_high);
+      if (flip_delay_high < 0 || low > flip_delay_high || high < flip_delay_low) begin
+        flip_delay_low = low;
+        flip_delay_high = high;
+      end else begin
+        if (low > flip_delay_low) flip_delay_low = low;
+        if (high < flip_delay_high) flip_delay_high = high;
+      end
+    end
+  endfunction
+
+  function automatic string drain_missing();
+    string names = "";
+    foreach (DrainKinds[i])
+      if (!drain_reached.exists(DrainKinds[i])) names = {names, names == "" ? "" : ", ", counter_names[DrainKinds[i]]};
+    return names;
+  endfunction
+
+  // Choose a frame and its first edge so that a message of a kind not yet seen last is the last
+  // one accepted before the flip and still arriving when the scan was last seen running, for every
+  // flip delay that the earlier swaps allow. Returns the kind, or -1 when nothing is placed.
+  function automatic int drain_place(longint arm_edge);
+    int width;
+    int lead;
+    int unsigned run_kind[$];
+    kw_frame_data run_frame[$];
+    int run_low[$];
+    int run_high[$];
+    int unsigned kinds_fit[$];
+    int unsigned kinds_left[$];
+    int unsigned kind;
+    int pick = -1;
+    drain_learn();
+    if (flip_delay_high < 0 || drain_missing() == "") return -1;
+    width = int'(flip_delay_high - flip_delay_low) + 1;
+
+    // Beats by which the message must outlast the flip. The scan is taken to be seen running one
+    // edge later than it was so far, but never as late as it was first seen idle.
+    lead = int'(scan_seen_latest + 1 - flip_delay_low);
+    if (scan_idle_earliest - 1 < scan_seen_latest + 1) lead = int'(scan_idle_earliest - 1 - flip_delay_low);
+
+    // Runs of flip beats x, counted from the frame's first beat, that leave a message of a missing
+    // kind last: accepted before x, the next one accepted at x or later, and ending at x + lead
+    foreach (DrainKinds[d]) begin
+      if (drain_reached.exists(DrainKinds[d])) continue;
+      foreach (items[i]) begin
+        int unsigned line;
+        int low = -1;
+        int high = -1;
+        if (items[i].frame == null) continue;
+        line = items[i].frame.line;
+        for (int unsigned k = 0; k <= plan_count[line]; k++) begin
+          int unsigned m = plan_first[line] + k;
+          int window_low = 0;
+          int window_high = -1;
+          if (k < plan_count[line] && plan_reason[m] == DrainKinds[d]) begin
+            int next = (k + 1 < plan_count[line]) ? int'(plan_accept[m+1]) : items[i].frame.bytes.size() / BeatBytes + 3;
+            window_low = int'(plan_accept[m]) + 1;
+            window_high = int'(plan_end[m]) - lead;
+            if (window_high > next) window_high = next;
+          end
+          if (window_high >= window_low && low >= 0 && window_low == high + 1) high = window_high;
+          else begin
+            if (low >= 0) begin
+              run_kind.push_back(DrainKinds[d]);
+              run_frame.push_back(items[i].frame);
+              run_low.push_back(low);
+              run_high.push_back(high);
+            end
+            low = window_high >= window_low ? window_low : -1;
+            high = window_high;
+          end
+        end
+      end
+    end
+
+    // A random kind among those with a run wide enough for the delay, then a random such run, or
+    // else the widest run of a random missing kind
+    foreach (DrainKinds[d]) begin
+      bit fits = 0;
+      if (drain_reached.exists(DrainKinds[d])) continue;
+      foreach (run_frame[r]) if (run_kind[r] == DrainKinds[d] && run_high[r] - run_low[r] + 1 >= width) fits = 1;
+      if (fits) kinds_fit.push_back(DrainKinds[d]);
+      else kinds_left.push_back(DrainKinds[d]);
+    end
+    if (kinds_fit.size() > 0) begin
+      int fits[$];
+      kind = kinds_fit[rng.below(kinds_fit.size())];
+      foreach (run_frame[r]) if (run_kind[r] == kind && run_high[r] - run_low[r] + 1 >= width) fits.push_back(r);
+      pick = fits[rng.below(fits.size())];
+    end else begin
+      kind = kinds_left[rng.below(kinds_left.size())];
+      foreach (run_frame[r])
+        if (run_kind[r] == kind && (pick < 0 || run_high[r] - run_low[r] > run_high[pick] - run_low[pick])) pick = r;
+      if (pick < 0) return -1;
+    end
+
+    // Put the earliest possible flip two beats into the run, or centre the delay in a short run,
+    // so that a long message goes on arriving after the flip
+    begin
+      int slack = run_high[pick] - run_low[pick] + 1 - width;
+      int into = slack < 0 ? slack / 2 : (slack / 2 < 2 ? slack / 2 : 2);
+      string narrow = "";
+      if (slack < 0) narrow = ", narrower than the delay";
+      placed_frame = run_frame[pick];
+      placed_start = arm_edge + flip_delay_low - longint'(run_low[pick]) - longint'(into);
+      $display("[tb] frame of line %0d placed at edge %0d for %s, flip %0d to %0d beats into it, run %0d to %0d%s",
+               placed_frame.line, placed_start, counter_names[kind], run_low[pick] + into,
+               run_low[pick] + into + width - 1, run_low[pick], run_high[pick], narrow);
+    end
+    return int'(kind);
+  endfunction
+
+  // Edge at which a frame queued now could send its first beat
+  function automatic longint stream_free_edge();
+    longint free_edge = edge_count + 1;
+    if (stream.current != null) begin
+      longint start = edge_count + 1 + longint'(stream.gap_left);
+      if (stream.beat == 0 && stream.current.earliest > start) start = stream.current.earliest;
+      free_edge = start + longint'(stream.current.beats()) - longint'(stream.beat);
+    end
+    foreach (stream.queue[q]) begin
+      longint start = free_edge + longint'(stream.queue[q].data.gap);
+      if (stream.queue[q].earliest > start) start = stream.queue[q].earliest;
+      free_edge = start + longint'(stream.queue[q].beats());
+    end
+    return free_edge;
+  endfunction
+
+  function automatic int frame_span(kw_frame_data data);
+    return int'(data.least_gap) + (data.bytes.size() + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  // Keep the line busy with frames that end before the placed frame is due, then queue the placed
+  // frame to start at its edge
+  task automatic place_frame(kw_frame_data next);
+    while (placed_start >= 0) begin
+      longint room = placed_start - stream_free_edge();
+      kw_frame_data filler = null;
+      int unsigned from = rng.below(items.size());
+      if (longint'(frame_span(next)) + PlaceMargin <= room) return;
+      if (room < longint'(placed_frame.least_gap)) begin
+        $display("[tb] the frame placed at edge %0d is %0d cycles late", placed_start, longint'(placed_frame.least_gap) - room);
+        placements_missed++;
+        placed_start = -1;
+        return;
+      end
+      for (int unsigned k = 0; k < items.size(); k++) begin
+        kw_item it = items[(from+k)%items.size()];
+        if (it.frame != null && longint'(frame_span(it.frame)) + PlaceMargin <= room &&
+            (filler == null || frame_span(it.frame) > frame_span(filler)))
+          filler = it.frame;
+      end
+      if (filler != null) stream.queue.push_back(make_frame(filler));
+      else begin
+        kw_frame fr = make_frame(placed_frame);
+        fr.earliest = placed_start;
+        stream.queue.push_back(fr);
+        placed_idle = room;
+        placed_start = -1;
+      end
+      while (stream.queue.size() > queue_limit) @(posedge clk);
+    end
+  endtask
 
   // Arm the shadow and follow the swap through the SWAPPED interrupt. The moment SWAPPED rises,
   // the bias of the new shadow is rewritten, because a message of the old context that was still
@@ -529,12 +813,18 @@
     bit [31:0] status;
     bit [31:0] swap_seq;
     longint start;
+    placed_start = -1;
+    placed_idle = -1;
     reg_write(REG_IRQ_STATUS, 0, 32'(1) << IrqSwapped);
     wait_cycles(3);
     irq_rise = -1;
     reg_write(REG_CTX_CRC_EXPECT, 0, crc);
     axil_write(reg_addr(REG_CTX_ARM), 32'h1, req);
     if (req.resp != 2'b00) fail("CTX_ARM refused in IDLE");
+    ds.arm_edge = req.accept_edge();
+    ds.placed_kind = drain_place(ds.arm_edge);
+    ds.last_kind = -1;
+    ds.learned = 0;
     ds.flip_low = req.b_edge;
     do begin
       axil_read(reg_addr(REG_CTX_STATUS), req);
@@ -543,6 +833,9 @@
       else ds.flip_high = req.b_edge;
     end while (status[1:0] == CTX_SCANNING);
     if (status[5]) fail($sformatf("ARM failed with code %0d", status[11:8]));
+    if (ds.flip_low - ds.arm_edge > scan_seen_latest) scan_seen_latest = ds.flip_low - ds.arm_edge;
+    if (scan_idle_earliest < 0 || req.a_edge - ds.arm_edge < scan_idle_earliest)
+      scan_idle_earliest = req.a_edge - ds.arm_edge;
     reg_read(REG_CTX_SWAP_SEQ, 0, swap_seq);
     ds.seq = swap_seq[28:0];
     ds.previous_seq = model.swaps[$].seq;
@@ -569,6 +862,14 @@
     reg_read(REG_CTX_STATUS, 0, status);
     if (status[1:0] != CTX_IDLE || !status[4] || status[5] || status[2] != active_copy[0] || !status[3])
       fail($sformatf("after SWAPPED CTX_STATUS is 0x%08h", status));
+
+    // Note the kind of the old context's last message, as the final check will count it
+    drain_walk();
+    if (ds.seq != ds.previous_seq && ds.seq > 0 && ds.seq <= sent_reason.size()) begin
+      ds.last_kind = int'(sent_reason[ds.seq-1]);
+      if (sent_end[ds.seq-1] >= ds.flip_low) drain_reached[sent_reason[ds.seq-1]] = 1;
+    end
+    ds.placed_idle = placed_idle;
     drain_swaps.push_back(ds);
   endtask
 
@@ -622,8 +923,11 @@
         if (ds.swapped - last.end_edge > gap_high) gap_high = ds.swapped - last.end_edge;
       end
     end
-    $display("[tb] %0d swaps, %0d with the last old message ending after the flip, SWAPPED %0d to %0d edges after its last beat",
-             drain_swaps.size(), measured, gap_low, gap_high);
+    if (measured == 0)
+      $display("[tb] %0d swaps, none with the last old message ending after the flip", drain_swaps.size());
+    else
+      $display("[tb] %0d swaps, %0d with the last old message ending after the flip, SWAPPED %0d to %0d edges after its last beat",
+               drain_swaps.size(), measured, gap_low, gap_high);
     $display("[tb] at most %0d old messages in flight at a flip", most_in_flight);
     foreach (reasons[i]) begin
       $display("[tb] %s: %0d in flight at a flip, %0d last of the old context", counter_names[reasons[i]],
@@ -643,6 +947,10 @@
     kw_image img_b;
     kw_swap_point plan = new();
     int unsigned swaps = swaps_wanted > 0 ? swaps_wanted : 16;
+    int unsigned most_swaps = swaps + swaps / 2;
+    int unsigned placed = 0;
+    int unsigned placed_last = 0;
+    int unsigned planned_wrong = 0;
 
     // Load both models with four writes in flight, to keep the test short
     axil.max_writes = 4;
@@ -651,19 +959,25 @@
     load_shadow(img_b);
     axil.max_writes = 1;
     reg_write(REG_IRQ_ENABLE, 0, 32'(1) << IrqSwapped);
+    drain_plan(img_a);
 
-    // Hold bready and rready low at random while the line runs at full rate
+    // Hold bready and rready low at random while the line runs at full rate. One frame is queued
+    // ahead of the driver, so that a frame can be placed at a flip.
     axil.rng = rng;
     axil.stall_pct = 20;
     axil.stall_max = 24;
     loop_frames = 1;
+    queue_limit = 0;
     traffic_done = 0;
     fork
       feed_frames();
       run_actions();
       begin
-        for (int n = 0; n < swaps; n++) begin
+        // Swap until every kind has been last of the old context, within half as many swaps again
+        for (int n = 0; n < int'(most_swaps) && (n < int'(swaps) || drain_missing() != ""); n++) begin
           kw_axil_req req;
+          string placed_text;
+          if (n >= int'(swaps)) $display("[tb] swap %0d added: %s not yet last of the old context", n + 1, drain_missing());
           plan.time_in(traffic_rng);
           wait_cycles(plan.delay);
           case (n % 4)
@@ -688,15 +1002,39 @@
             end
             default: drain_arm(copy_img[1-active_copy].crc());
           endcase
-          $display("[tb] swap %0d at seq %0d: flip between edges %0d and %0d, SWAPPED at %0d", n + 1,
-                   drain_swaps[$].seq, drain_swaps[$].flip_low, drain_swaps[$].flip_high, drain_swaps[$].swapped);
+          placed_text = drain_swaps[$].placed_kind < 0 ? "" :
+              $sformatf(", frame placed for %s after %0d idle cycles", counter_names[drain_swaps[$].placed_kind],
+                        drain_swaps[$].placed_idle);
+          $display("[tb] swap %0d at seq %0d: flip between edges %0d and %0d, SWAPPED at %0d%s, last old %s", n + 1,
+                   drain_swaps[$].seq, drain_swaps[$].flip_low, drain_swaps[$].flip_high, drain_swaps[$].swapped,
+                   placed_text, drain_swaps[$].last_kind < 0 ? "none" : counter_names[drain_swaps[$].last_kind]);
         end
         traffic_done = 1;
       end
     join
+    queue_limit = 64;
     axil.stall_pct = 0;
     drain();
     check_all("swap_drain");
+
+    // The planned kinds placed the frames, so they must be the model's
+    drain_walk();
+    if (sent_reason.size() != model.accepted.size())
+      board.error($sformatf("%0d messages planned, %0d accepted by the model", sent_reason.size(), model.accepted.size()));
+    foreach (model.accepted[i]) begin
+      int unsigned s = model.accepted[i].rec[63:35];
+      if (s >= sent_reason.size() || sent_reason[s] != model.accepted[i].reason) planned_wrong++;
+    end
+    if (planned_wrong > 0) board.error($sformatf("%0d messages with a planned kind other than the model's", planned_wrong));
+    foreach (drain_swaps[j])
+      if (drain_swaps[j].placed_kind >= 0) begin
+        placed++;
+        if (drain_swaps[j].last_kind == drain_swaps[j].placed_kind) placed_last++;
+      end
+    $display("[tb] swap_drain: %0d frames placed at a flip, %0d of them with the kind last, %0d placed too late",
+             placed, placed_last, placements_missed);
+    $display("[tb] swap_drain: flip %0d to %0d cycles after the ARM write, scan seen running up to %0d and idle from %0d cycles after it",
+             flip_delay_low, flip_delay_high, scan_seen_latest, scan_idle_earliest);
     check_drain_edges();
   endtask
 

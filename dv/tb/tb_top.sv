@@ -154,6 +154,11 @@ module tb_top;
   bit              loop_frames;
   longint          progress_step;
 
+  // Frames queued ahead of the driver, and a frame that swap_drain places to start at an edge
+  int unsigned     queue_limit = 64;
+  kw_frame_data    placed_frame;
+  longint          placed_start = -1;
+
   // End of test
   function automatic void fail(string reason);
     if (finished) return;
@@ -502,7 +507,8 @@ module tb_top;
           program_globals(items[i].framing);
         end else begin
           kw_frame fr;
-          while (stream.queue.size() > 64) @(posedge clk);
+          while (stream.queue.size() > queue_limit) @(posedge clk);
+          if (placed_start >= 0) place_frame(items[i].frame);
           fr = make_frame(items[i].frame);
           stream.queue.push_back(fr);
         end

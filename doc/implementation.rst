@@ -326,14 +326,16 @@ Gate-level netlist
 
 ``make gls`` synthesizes the whole ``kw_top`` at ``KW_CFG_SMALL`` with ORFS, runs ``smoke`` and
 ``random`` seed 1 on its netlist in Verilator, and resets the netlist from unknown state in Icarus.
-In its last run the netlist had 609,055 cells, 57,745 flops and 20 RAM tiles, with +569.6 ps of
-setup slack before placement at the slow corner. Both tests passed, with every record compared bit
-for bit at L = 10 and spread 0 (762 records in ``random``). ``random`` seed 1 ran as it was before
-its feed gave most features thresholds. In Icarus 11 of the 14 valid, ready and response bits are
-unknown before reset. All 14 are known and at their specified values from the fall of ``rst_n``
-through 200 idle cycles after its rise, with the data inputs at zero and again unknown. The run
-took 58 minutes of synthesis, 11 minutes of flattening and 34 minutes of Verilator build, at up to
-7.7 GB. At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an estimate from the
+In its last run, on this RTL and testbench, the netlist had 607,082 cells, 58,786 flops and 20 RAM
+tiles, with +582.3 ps of setup slack before placement at the slow corner. The whole block is
+synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so synthesis merges the
+register copies there, which changes no function. Both tests passed, with every record compared
+bit for bit at L = 10 and spread 0 (762 records of 929 messages in ``random``). In Icarus 11 of
+the 14 valid, ready and response bits are unknown before reset. All 14 are known and at their
+specified values from the fall of ``rst_n`` through 200 idle cycles after its rise, with the data
+inputs at zero and again unknown. The run took 35 minutes of synthesis, 11 minutes of flattening
+and 35 minutes of Verilator build, at up to 7.2 GB, on a machine shared with layouts and a CI run.
+At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an estimate from the
 unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine.
 
 Layout
@@ -425,11 +427,87 @@ script that the table names.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` runs (n = 2 to 5) on this RTL. Several
-layouts, a gate-level run or a CI run shared the 8-core machine with them, so the times are well
-above those of an idle machine. Slack is the worst slack with the total negative slack in
-brackets, in ps. Cells include the buffers that the flow inserts, and area is that of cells and
-RAM tiles.
+The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` runs. Slack is the worst slack with
+the total negative slack in brackets, in ps. Cells include the buffers that the flow inserts, and
+area is that of cells and RAM tiles. The layouts of this round ran on this RTL, at ``NUM_CORES=2``
+(``kw_state`` 4) on an 8-core machine shared with other layouts, syntheses, simulations and a
+gate-level run, and were signed off against the current ``syn/kw.sdc``. The stages of ``kw_state``
+ran with the constraints of the earlier round, and only its sign-off was run again with the
+current ones (see `kw_state`_). The ``kw_ctx`` layout ran with the output loads of ``syn/kw.sdc``
+before they were set from the shipped fan-out data, and its sign-off was run again with the current
+ones, with the same slacks.
+
+.. list-table:: ``make pnr UNIT=<unit>`` of this round
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Router violations
+     - Time
+     - Memory
+     - Result
+   * - ``kw_ctx``
+     - ``KW_CFG_PNR``
+     - 7,094
+     - 851
+     - +1,347.8 (0)
+     - +1,793.5 (0)
+     - +37.3 (0)
+     - +3.3 (0)
+     - 0
+     - 32 min
+     - 2.5 GB
+     - pass
+   * - ``kw_node``
+     - ``KW_CFG_PNR_REDUCED``
+     - 17,515
+     - 2,126
+     - +163.5 (0)
+     - +679.2 (0)
+     - +66.0 (0)
+     - -0.3 (-0.3)
+     - 0
+     - 66 min
+     - 4.9 GB
+     - miss by 0.3 ps of hold at the fast corner, on the output ``readback_o[36]``
+   * - ``kw_tree``
+     - ``KW_CFG_PNR_REDUCED``
+     - 20,623
+     - 2,522
+     - +326.1 (0)
+     - +661.6 (0)
+     - +54.3 (0)
+     - +5.7 (0)
+     - 0
+     - 102 min
+     - 6.4 GB
+     - pass
+   * - ``kw_state``
+     - ``KW_CFG_PNR``
+     - 46,040
+     - 11,359
+     - +216.5 (0)
+     - +483.3 (0)
+     - +15.8 (0)
+     - -5.0 (-33.9)
+     - 0
+     - 122 min
+     - 17.1 GB
+     - miss by 5.0 ps of hold at the fast corner (sixth attempt, tiles on the track grid)
+
+The table below gives the layouts of the earlier round. They ran with the earlier constraints
+(every input driven ideally and every output loaded with 3 fF), and none of them was signed off
+against the current ones. The RTL of ``kw_csr``, ``kw_feature``, ``kw_binner``, ``kw_tree``,
+``kw_instcam``, ``kw_extract``, ``kw_ctx`` and ``kw_node`` has changed since, so their rows are not
+current, and the rows of ``kw_msgsplit``, ``kw_ingress`` and ``kw_align`` are current for the RTL
+but not for the constraints. The layouts of ``kw_binner``, ``kw_csr`` and ``kw_feature`` of this
+round were started and stopped before detailed routing to free the memory of the machine.
 
 The ``kw_msgsplit``, ``kw_ctx``, ``kw_ingress``, ``kw_csr``, ``kw_align`` and ``kw_feature`` runs
 and the earlier attempts of ``kw_state`` predate the hold check after global route, which acts
@@ -440,7 +518,7 @@ on the same ``kw_csr`` RTL and flow settings, made before the front-end constrai
 
 The ``kw_state`` row comes from its fifth attempt, with the 20 um channels of ``syn/config.mk``.
 
-.. list-table:: ``make pnr UNIT=<unit>``
+.. list-table:: ``make pnr UNIT=<unit>`` of the earlier round
    :header-rows: 1
 
    * - Unit
@@ -746,8 +824,54 @@ its tile starts on a multiple of 48 nm. ``syn/pnr/macros.tcl`` rounds each tile 
 placement row height of 270 nm only. The four rows of tiles start at y = 18.09, 53.73, 89.37 and
 125.01 um, none a multiple of 48 nm, so every tile pin sits off the M4 tracks and needs an off-grid
 access next to about 800 other pins. Snapping the tile origins to the track grid as well
-(a multiple of 2.16 um in y) is the next step and has not been tried, because the two attempts
-that this layout was given have been made.
+(a multiple of 2.16 um in y) was the next step.
+
+``syn/pnr/macros.tcl`` now snaps every tile origin to the placement sites and rows and to multiples
+of 48 nm in both axes, so every tile pin lies on an M4 track and its access point on an M5 track.
+The column and row pitches of the grid are rounded up to multiples of 0.432 um and 2.16 um, so
+every tile keeps the snap. The sixth attempt (``make pnr UNIT=kw_state NUM_CORES=4``, with the
+20 um channels) placed the tiles at x = 37.152 to 151.200 um and y = 17.280 to 127.440 um. The
+router gave no ``DRT-0418`` or ``DRT-0419`` warning, and the detailed route ended with no violation
+(12,139, 1,418 and then 0 after its last pass) in 69 minutes at 17.9 GB. The hold check after
+global route needed two passes (-2.9 ps, then +8.0 ps) and left setup at +179.8 ps. The layout
+stages ran with the constraints of the earlier round (ideal input drive, 3 fF output loads), and
+the sign-off step was run again on the routed layout with the current ``syn/kw.sdc``.
+
+.. list-table:: Sign-off of the sixth attempt of ``kw_state``
+   :header-rows: 1
+
+   * - Constraints
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Slew violations
+   * - earlier round
+     - +222.3
+     - +485.6
+     - -2.3 (-2.3)
+     - -11.7 (-81.3)
+     - 3
+   * - current ``syn/kw.sdc``
+     - +216.5
+     - +483.3
+     - +15.8
+     - -5.0 (-33.9)
+     - 49
+
+The layout has 46,040 cells and no router violation. With the current constraints it misses hold
+at the fast corner on ``read_index_q[7]`` from ``ram_read_i[7]`` (-5.0 ps) and on the write data
+and address pins of the tiles ``u_state_ram.g_row[1].g_column[5]`` and
+``u_act_lookup_ram.g_row[0].g_column[0]`` (-3.5 to -1.5 ps). The OpenRCX parasitics took up to
+13 ps from the +8.0 ps that the global route check left. The netlist that ``scripts/extract_unit.tcl``
+writes for ``kw_state`` from this RTL is the same, character for character, as the one laid out.
+
+A hold repair after detailed routing was tried on a copy of this layout and is not part of the flow.
+With the OpenRCX parasitics of both corners it repaired hold to a 10 ps margin (600 cells added,
+747 endpoints under the margin), legalized the new buffers with the routed cells fixed, and routed
+the 1,280 changed nets again with an incremental global route and ``detailed_route``. The first
+pass of that detailed route went from no violation at 20% to over 500,000 at 30%, in both tries,
+and was stopped. The cause was not found.
 
 kw_node
 ~~~~~~~

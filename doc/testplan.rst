@@ -1326,8 +1326,16 @@ rows 13, 19 and 31 were killed by their first tests. Because ``random`` now draw
 every row but 26 also ran again in one guarded build (``scripts/mutants.py guarded --jobs 2`` with
 the 29 row numbers).
 
-``dv/mutants/results_guarded.tsv`` holds the ``make mutants`` step of the CI run of this RTL and
-testbench, which ran the 29 guarded rows and row 26 on its own copy. Each of the 28 rows that also
+With the register copies, the line of row 4 in ``rtl/kw_binner.sv`` is gone, because each
+comparator group decodes the shadow write from its own copy. Row 4 left the table with its note and
+its proof, and row 34 (``rtl/kw_ctx.sv``, the idle test, run with ``swap``) was drawn with
+``scripts/mutants.py draw --count 1 --seed 2212``. In the ``make mutants`` step of the CI run of
+this RTL and testbench, 29 rows were killed and row 21 was proved equivalent by eqy, with no row
+waived, and ``dv/mutants/results_guarded.tsv`` holds that run. The text below describes the run
+before these changes.
+
+The results file of that earlier run held the ``make mutants`` step of its CI run, which ran the
+29 guarded rows and row 26 on its own copy. Each of the 28 rows that also
 has an own-copy result got the same verdict as on its own copy. The failure messages of rows 1, 5,
 7, 14, 15, 23, 25 and 29 differ between the two runs, because the RTL and the properties of
 ``dv/formal/kw_props.sv`` changed in between. The assertion lines moved, row 1 is now stopped by an

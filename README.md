@@ -59,6 +59,7 @@ the same checks as CI.
 | `make mutants MUTANT=<id>` | one row (or several) on its own copy of the sources |
 | `make targets` | the four targets at their full figures, and `random` seed 4, on the shipped build (not in CI) |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at full size and a timing table per stage (not in CI) |
+| `make fanout` | the largest fan-out of each unit at the shipped and the layout build, from `make synth-unit` and a synthesis at the layout build, failing on a driver that drives more loads at the shipped build than its signal does at the layout build (not in CI) |
 | `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at the layout builds (not in CI) |
 | `make gls` | ORFS synthesis of the whole `kw_top`, `smoke` and `random` seed 1 on its netlist in Verilator, and a reset from unknown state in Icarus that fails on any unknown valid, ready or response output (not in CI) |
 
@@ -69,7 +70,8 @@ the configuration struct, for example
 than the shipped size.
 
 Every size is a field of one configuration struct, `kw_cfg_t` in `rtl/kw_pkg.sv`, and each build is
-one value of it:
+one value of it. Its fields `comparator_group` (32) and `instrument_group` (64) set how many
+comparators and CAM entries one register copy serves, and are 16 and 4 in `KW_CFG_FORMAL`:
 
 | Build | Sizes that differ from the shipped build | Used by |
 |---|---|---|
@@ -82,115 +84,130 @@ one value of it:
 ## Release status
 
 This version is not release 1.0, because `make pnr` is not clean. Every feature is in RTL and
-tested at the top level, the targets are measured, and coverage, proofs and mutants pass in CI.
-Eleven of the twelve units pass `make pnr`. `kw_state` meets setup and hold at global route, but
-its detailed route stops with 18 nets that the router finds no path for, next to the pins of one
-column of RAM tiles. The pins of the tiles are off the routing grid of their layer, and snapping
-the tile positions to that grid is the next step, which has not been tried (see Layout and
-Known issues).
+tested at the top level, and coverage, proofs and mutants pass in CI. This version sends every
+signal that reached all trees, comparators or CAM entries of the shipped build through register
+copies, one per tree, per group of 32 comparators or per group of 64 CAM entries, and times every
+unit port with a driving cell and a load (see Synthesis). `kw_state` now routes with no violation,
+but misses hold at the fast corner by 5.0 ps. The units whose RTL or constraints changed have not
+all been laid out again (see Layout and Known issues).
 
 ## Results
 
 The test figures come from the `make test` step of `.ci/run` on a clean clone of this RTL and
 testbench. That step built the testbench at the shipped size and passed every unit testbench and
-all 53 top-level tests of the list (57 in all). `make targets` ran on the same RTL and testbench.
+all 54 top-level tests of the list (58 in all). Each figure names the line of the test log that it
+comes from: every checked run ends with seven lines that begin with `[tb] traffic:` (or the test's
+name), as the test plan describes.
 
 | Target (requirement) | Measured by | Figure |
 |---|---|---|
-| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages) | L = 10, spread 0 on every record of every test |
-| Latency over 200,000 random messages | `make targets` (`latency_soak`) | L = 10, spread 0 over 200,004 messages |
-| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make test` (`rate`) | 72,728 messages, each with its record at L = 10, none lost |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) | 1,000 swaps, 993,408 messages, none lost, L = 10, spread 0 |
-| Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`) | 60 swaps, 74,028 records, none lost |
-| Retract exactly 4 cycles after the errored last beat | `make test` (`retract`, `random`) | every retract at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (715 of 715), branches 100% (529 of 529), 120 of 120 bins |
-| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 79 of 79 properties by k-induction, 13 of 13 cover points |
-| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass, and all 14 control outputs are known through reset |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 28 killed, 2 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,325 s (22.1 minutes) on 8 cores, 3,522 s (58.7 minutes) on 2 |
+| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages), line `latency L` | L = 10, spread 0 on every record of every test |
+| Latency over 200,000 random messages | `make targets` (`latency_soak`), line `latency L` | 200,004 messages, 169,174 records checked, 30,830 counted drops (line `without a record`), 0 lost, L = 10, spread 0 |
+| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make targets` and `make test` (`rate`), lines `records checked`, `without a record` and `latency L` | 100,001 beats, 72,728 messages, 72,728 records checked, 0 lost, L = 10, spread 0 |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0 |
+| Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`), same lines | 61 swapped (60 plus the first load), 58 rollbacks, 74,028 records checked of 74,028 messages, L = 10, spread 0 |
+| Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | 69 retracts, all 69 checked at E + 4 |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (776 of 776), branches 100% (559 of 559), 120 of 120 bins |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 90 of 90 properties by k-induction, 15 of 15 cover points |
+| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, line `latency L`, and all 14 control outputs are known through reset |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 29 killed, 1 proved equivalent, none waived |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 2,078 s (34.6 minutes) on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
 
 Notes on the figures:
 
 - Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2.
-  `latency_soak` gave 16,940 records of 20,003 messages in `make test` and 169,174 records of
-  200,004 messages in `make targets`, and the other messages were counted drops.
-- Swaps. The 1,000 swaps load a fresh model every 50th swap, and took 1,276 s in `make targets`.
-  In both swap runs every message kept its context.
-- Targets. `make targets NPROC=3` passed all five runs on 3 cores: `latency_soak`,
-  `rate` (72,728 records), `swap_under_load` (993,408 records), `retract` (529 records of 548
-  messages) and `random` seed 4 (763 records of 914 messages), each at L = 10 and spread 0.
-- Retracts. Every record, retracts included, is compared edge for edge with the model, which
-  places each retract at E + 4.
-- Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 62 points excluded
-  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage` of the whole
-  list (53 tests) passed every test with the same figures, and the CI list reached all 949 points
-  that the whole list reached.
+  `latency_soak` gave 16,940 records of 20,003 messages in `make test`, and the other messages
+  were counted drops (line `without a record`).
+- Targets. `make targets` ran on the testbench binary that the `.ci/run` above built, with three
+  tests at a time on a machine shared with layouts and that CI run. `random` seed 4 gave 763
+  records of 914 messages, 4 retracts among them, all at L = 10 and spread 0. All five target runs passed,
+  `swap_under_load` in 1,396 s.
+- Register copies. The copies change no record: every record of every test is compared bit for
+  bit with the model, and `config_ordering` shows that a read, an ARM or a live-table read in the
+  first cycle after a write's response sees the write.
+- Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 68 points excluded
+  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage` of the whole list
+  was not run on this RTL, so it is not known whether the CI list still reaches every point that the
+  whole list reaches.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, but
-  `messages` also assumes a trigger end of at most byte 262 (see Known issues).
-- Gate level. The netlist, the records compared and the reset check are described in
-  [doc/implementation.rst](doc/implementation.rst).
-- Mutants. In CI 29 rows ran in the guarded build and row 26 on its own copy. Rows 4 and 21 were
-  proved equivalent with eqy on a copy of the changed expression at the widths of the unit
-  (`dv/mutants/m4.eqy`, `m21.eqy`). The test plan gives the history of the table. Rows 13 and 31
-  name `lane_pressure` and `state_forwarding`. In CI a design assertion stops each of them first,
-  and on their own copies both tests also fail on a record that differs from the model with
-  `+NO_RTL_ASSERT` (`make mutants MUTANT='13 31' MUTANT_JOBS=1 NPROC=2`, and the tests run by
-  hand on the copies).
-- CI time. The `.ci/run` of this RTL and testbench passed every step in 1,325 s on an otherwise
-  idle 8-core machine. The full-size testbench build took 302 s, the proofs 59 s, the coverage
-  build 131 s and its tests 47 s, and the mutants 343 s, with a peak of 1.4 GB in one process. An
-  earlier run of the same code beside a 3-job `make coverage` and a layout sign-off took 1,460 s. On 2 cores
-  (`taskset -c 0,1`, with `make targets` and `make coverage` on the other six) every step passed
-  in 3,522 s. The testbench build took 1,074 s there, the proofs 61 s and the mutants 833 s.
+  `messages` also assumes a trigger end of at most byte 262 (see Known issues). The copies of the
+  CAM commit are assumed equal to the commit in the pipeline and link proofs, which the context
+  proof proves.
+- Gate level. `make gls` ran on this RTL and the current testbench: the reset check in Icarus, then
+  `smoke` (1 record) and `random` seed 1 (762 records of 929 messages, L = 10, spread 0) in
+  Verilator. Synthesis took 2,113 s and the Verilator build 2,088 s, at up to 7.2 GB.
+- Mutants. Row 4 left the table, because its line is gone, and row 34 was drawn with the script to
+  keep 30 rows (`dv/mutants/mutants.tsv`). In CI 29 rows ran in the guarded build and row 26 on its own copy. Row 21
+  was proved equivalent with eqy (`dv/mutants/m21.eqy`), and row 34 (`kw_ctx`, the idle test) was
+  killed by `swap`. The test plan gives the history of the table.
+- CI time. The `.ci/run` of this RTL and testbench on a clean clone with an empty `HOME` passed every
+  step in 2,078 s, on an 8-core machine that two layouts, `make targets` and `make gls` shared. The
+  full-size testbench build took 629 s, the proofs 81 s, the coverage build 122 s and its tests
+  59 s, and the mutants 258 s after a 141 s build. The earlier RTL passed in 1,325 s on an otherwise
+  idle 8-core machine and in 3,522 s on 2 cores. This run is over the 30 minutes of the target,
+  and neither an idle 8-core run nor a 2-core run of this RTL was made.
 
 ### Synthesis
 
 `make synth` synthesizes every unit of the shipped build on its own with ORFS on ASAP7 and times it
-with OpenSTA before placement at the slow corner, against `syn/kw.sdc` at 2.78 ns. In the
-`make synth-unit UNIT=<unit>` runs on this RTL every unit has positive setup slack, from +397.1 ps
-(`kw_state` at E3) to +1,624.0 ps (`kw_ctx`). The largest units are `kw_binner` (1,399,247 cells)
-and `kw_node` (1,087,434 cells). The figures of each unit and each stage edge are in
-[doc/implementation.rst](doc/implementation.rst).
+with OpenSTA before placement at the slow corner, against `syn/kw.sdc` at 2.78 ns. Every input is
+driven by `INVx1` (the consumer side of a combinational crossing by `BUFx4f`), and every output is
+loaded with the pin capacitance of its far port at the shipped size. In the
+`make synth-unit UNIT=<unit>` runs on this RTL every stage edge E0 to E10 has positive setup slack,
+from +181.5 ps (`kw_state` at E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` meets its
+budgets. `kw_instcam` misses by 127.2 ps on its side of the CAM to state RAM crossing, where its
+unsized x1 output gate drives the 93.7 fF of 20 RAM address pins (see Known issues). The largest
+units are `kw_binner` (1,421,587 cells) and `kw_node` (1,091,146 cells). `make fanout` gives the
+largest fan-out of each unit at the shipped and at the layout build. The figures of each unit,
+each stage edge and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 ### Layout
 
 `make pnr` lays out each unit on its own at a layout build and signs it off at the slow (WC) and
 fast (BC) corners. It fails on an unrouted net, a router violation, or negative setup or hold slack.
-The table gives the figures of `make pnr UNIT=<unit>` on this RTL, as worst slack in ps with the
-total negative slack in brackets where it is not zero. Cells include inserted buffers. The settings
-and their reasons, area, run time, memory and the history of each unit are in
-[doc/implementation.rst](doc/implementation.rst).
+The first table gives the figures of `make pnr UNIT=<unit>` of this round, on this RTL and signed
+off against the current `syn/kw.sdc`, as worst slack in ps with the total negative slack in
+brackets where it is not zero. Cells include inserted buffers.
 
 | Unit | Build | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---:|---:|---:|---:|---:|---:|---|
-| `kw_msgsplit` | `KW_CFG_PNR` | 3,832 | +485.2 | +950.8 | +45.8 | +5.5 | 0 | pass |
-| `kw_ctx` | `KW_CFG_PNR` | 6,921 | +1,268.9 | +1,775.5 | +52.5 | +5.3 | 0 | pass |
-| `kw_ingress` | `KW_CFG_PNR` | 16,943 | +332.3 | +884.3 | +51.5 | +3.8 | 0 | pass |
-| `kw_csr` | `KW_CFG_PNR` | 22,100 | +1,296.4 | +1,770.9 | +53.3 | +6.2 | 0 | pass, from an earlier run on the same RTL and settings |
-| `kw_align` | `KW_CFG_PNR` | 27,753 | +547.4 | +707.5 | +47.8 | +4.7 | 0 | pass |
-| `kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | +794.4 | +1,561.5 | +37.7 | +4.8 | 0 | pass |
-| `kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | +569.5 | +1,371.1 | +38.3 | +2.0 | 0 | pass |
-| `kw_tree` | `KW_CFG_PNR_REDUCED` | 19,954 | +299.2 | +651.7 | +56.4 | +5.1 | 0 | pass, signed off again against the current split of `dirs_t` |
-| `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | +253.1 | +754.8 | +48.0 | +5.1 | 0 | pass |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | 41,450 | +441.3 | +1,334.6 | +52.9 | +2.7 | 0 | pass |
-| `kw_state` | `KW_CFG_PNR` | 49,518 at global route | +186.7 at global route | not reported | not reported | +7.7 at global route | detailed route stopped, 18 nets unroutable | miss |
-| `kw_node` | `KW_CFG_PNR_REDUCED` | 17,481 | +171.0 | +664.1 | +49.7 | +5.9 | 0 | pass |
+| `kw_ctx` | `KW_CFG_PNR` | 7,094 | +1,347.8 | +1,793.5 | +37.3 | +3.3 | 0 | pass |
+| `kw_node` | `KW_CFG_PNR_REDUCED` | 17,515 | +163.5 | +679.2 | +66.0 | -0.3 (-0.3) | 0 | miss, hold on the output `readback_o[36]` |
+| `kw_tree` | `KW_CFG_PNR_REDUCED` | 20,623 | +326.1 | +661.6 | +54.3 | +5.7 | 0 | pass |
+| `kw_state` | `KW_CFG_PNR` | 46,040 | +216.5 | +483.3 | +15.8 | -5.0 (-33.9) | 0 | miss, hold (sixth attempt, tiles on the track grid; stages with the earlier constraints, sign-off with the current ones) |
 
-The `kw_state` row comes from its fifth attempt, which stopped in detailed routing. Its cells are
-counted before the hold check after global route, and its slacks are the worst of both corners
-with global route parasitics after that check.
+The other units were last laid out in the earlier round, with every input driven ideally and every
+output loaded with 3 fF, and none of them was signed off against the current constraints. Their RTL
+has changed since, except that of `kw_msgsplit`, `kw_ingress` and `kw_align`, so none of these rows
+is current:
+
+| Unit | Build | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
+|---|---|---:|---:|---:|---:|---:|---:|---|
+| `kw_msgsplit` | `KW_CFG_PNR` | 3,832 | +485.2 | +950.8 | +45.8 | +5.5 | 0 | pass, earlier constraints |
+| `kw_ingress` | `KW_CFG_PNR` | 16,943 | +332.3 | +884.3 | +51.5 | +3.8 | 0 | pass, earlier constraints |
+| `kw_align` | `KW_CFG_PNR` | 27,753 | +547.4 | +707.5 | +47.8 | +4.7 | 0 | pass, earlier constraints |
+| `kw_csr` | `KW_CFG_PNR` | 22,100 | +1,296.4 | +1,770.9 | +53.3 | +6.2 | 0 | not current, earlier RTL |
+| `kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | +794.4 | +1,561.5 | +37.7 | +4.8 | 0 | not current, earlier RTL |
+| `kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | +569.5 | +1,371.1 | +38.3 | +2.0 | 0 | not current, earlier RTL |
+| `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | +253.1 | +754.8 | +48.0 | +5.1 | 0 | not current, earlier RTL |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | 41,450 | +441.3 | +1,334.6 | +52.9 | +2.7 | 0 | not current, earlier RTL |
+
+The layouts of `kw_binner`, `kw_csr` and `kw_feature` of this round were stopped before detailed
+routing to free the memory of the machine. The settings and their reasons, area, run time, memory
+and the history of each unit are in [doc/implementation.rst](doc/implementation.rst).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` has no passing layout, so `make pnr` without `UNIT=` fails. Its detailed route stopped with 18 unroutable nets next to the pins of one column of RAM tiles with 20 um channels, and with 19 with 10 um channels. Its tile origins are rounded to the placement rows only, so every tile pin lies off the M4 tracks. Snapping the tiles to the track grid has not been tried (see [doc/implementation.rst](doc/implementation.rst)). |
-| Gate-level run from an earlier testbench | `make gls` ran `random` seed 1 with an earlier feed of `random`, and has not been repeated on this testbench. |
+| `make pnr` not clean | `kw_state` routes with no violation since its RAM tiles sit on the M4 and M5 track grid, but its sign-off misses hold at the fast corner by 5.0 ps (total -33.9 ps), on a path from `ram_read_i` and on RAM write and address pins, after the global route hold check left +8.0 ps. That is the first of the two attempts that this round gives it. Of the units whose RTL changed, `kw_ctx` and `kw_tree` pass again, `kw_node` misses hold at the fast corner by 0.3 ps on one output, and `kw_binner`, `kw_csr`, `kw_feature`, `kw_instcam` and `kw_extract` have not been laid out again. No other unit has been signed off against the current constraints. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| Node to tree crossing margin | The crossing meets its budget before placement with the context id of `slot_i` driven ideally, and with a `BUFx2` driving its 96 loads the `kw_node` side would be -56.4 ps. No layout at 32 trees shows how that net is buffered (see [doc/implementation.rst](doc/implementation.rst)). |
+| CI time on this RTL | The only `.ci/run` of this RTL took 2,078 s on an 8-core machine shared with two layouts, `make targets` and `make gls`, over the 30 minutes of the target. Neither an idle 8-core run nor a 2-core run was made. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
-| Thin hold margins after layout | Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin, and `kw_extract` needs 25 ps more on its output ports. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps), and a hold uncertainty of its own has not been tried. |
-| E5 lane selects of `kw_binner` not timed | The last `make synth-unit UNIT=kw_binner` gave no figure for the comparator lane selects registered at E5. |
+| Fan-out beyond the register copies | `make fanout` fails: 26,361 drivers of the shipped build drive more loads than their signal does at the layout build. Most of them drive loads that grow with the number of features, types, descriptors or lanes, which the reduced layout build shrinks and the copies do not divide (the context and bin selects of each tree's node copies in `kw_node`, 32 features against 8, the map selects of each comparator group in `kw_binner`, the type table of `kw_extract`). The register that feeds a set of copies, and `shadow_i` and `readback_i` of `kw_binner`, `kw_node` and `kw_tree`, drive one flop per copy, 32 at the shipped size (see [doc/implementation.rst](doc/implementation.rst)). |
+| CAM to state RAM crossing before placement | `kw_instcam` misses its side of the crossing by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of the 20 RAM address pins that `syn/kw.sdc` now puts on `ram_read_o`. Layout sizes that gate, but `kw_instcam` has not been laid out at these constraints. |
+| Late shadow writes not seen by a test | A unit that stored a shadow write three edges after `kw_ctx` sends it, one more than the design allows, would pass every test, because a register access after the write's response reaches `kw_ctx` five cycles later. Only the `kw_ctx` assertion on the request spacing and the context proof cover the two-edge bound. |
+| Thin hold margins after layout | The layouts that pass end with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin, because the OpenRCX parasitics of sign-off take about half of it. In this round `kw_node` misses by 0.3 ps on one output and `kw_state` by 5.0 ps, and `kw_extract` needed 25 ps more on its output ports in the earlier round. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps). A hold uncertainty of its own has not been tried, and a hold repair after detailed routing, tried on a copy of the `kw_state` layout, broke its detailed route (see [doc/implementation.rst](doc/implementation.rst)). |
 | Gate-level check at a reduced build | The whole block at `KW_CFG_PNR` would not fit the flattening and Verilator build on a 23 GB machine, so `make gls` runs at `KW_CFG_SMALL`. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Frames built before the simulation | `dv/gen/kw_gen.py` builds the frames, and so their start alignments and message lengths, before the simulation starts. Ensembles, gaps, bursts, live writes and swap points are drawn with `randomize()`. |
 | Solver limits of Verilator 5.052 | Its z3 interface mishandles `dist` constraints, signed ranges under `->` and rand array indices, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |
@@ -198,6 +215,5 @@ with global route parasitics after that check.
 | Sell threshold at the highest score | A score at the highest value meets every buy threshold, so buy wins and a sell threshold there never changes an action. A fault in the sell half of the folded threshold compare of `kw_tree` for that case alone is found only by its assertion. |
 | Trigger end of an unwritten descriptor | The proof `messages` assumes a trigger end of at most byte 262, which every shadow write keeps but a descriptor not written since power-up could exceed (see Proofs in [doc/testplan.rst](doc/testplan.rst)). The loading sequence of [doc/interface.rst](doc/interface.rst) writes every shadow word before `CTX_ARM`, which rules this out, and `a_finish_written` checks it in simulation. |
 | Flip window of `swap_drain` | `swap_drain` stalls `rready` at random, which widens the window in which each flip is known to lie to 14 to 60 edges. So only 1 of its 16 swaps shows the old context's last message ending after the flip, although the lower bound of `SWAPPED` is checked on all 16. |
-| Counts in the target logs | The target tests print messages and records checked, but no count of retracts, of messages without a record or of contexts. Those are checked only through the comparison of every record with the model. |
 | Context selects listed by hand | The proofs reach the context select of each unit through a list read from the RTL, which no tool checks, so a new select is missed until it is added to the list and the harness. |
-| Slew and capacitance at sign-off | `make pnr` prints slew and capacitance violations without failing on them, as the layout requirement states. Every unit that passes has none, and `kw_state` had 6 pins over the slew limit at global route. |
+| Slew and capacitance at sign-off | `make pnr` prints slew and capacitance violations without failing on them, as the layout requirement states. With the driving cells of `syn/kw.sdc` the sign-off of `kw_ctx` finds 15 input pins over the slew limit and that of `kw_state` 49, all behind an `INVx1` port driver. |

@@ -91,11 +91,18 @@ export HOLD_SLACK_MARGIN ?= $(or $(KW_HOLD_MARGIN_$(KW_UNIT)),10)
 export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/post_grt.tcl
-export KW_POST_GRT_HOLD_MARGIN ?= 10
+# The extracted parasitics of sign-off take up to 15 ps of the hold slack that global route leaves
+# at the fast corner, so a layout that ends global route with less than 15 ps is repaired again to
+# 25 ps. kw_state lost 13 ps on paths into its RAM tiles and from ram_read_i, and ended at -5.0 ps
+# after a check that left +8.0 ps, so it is repaired below 20 ps to 30 ps.
+KW_POST_GRT_HOLD_FLOOR_kw_state = 20
+KW_POST_GRT_HOLD_MARGIN_kw_state = 30
+export KW_POST_GRT_HOLD_FLOOR ?= $(or $(KW_POST_GRT_HOLD_FLOOR_$(KW_UNIT)),15)
+export KW_POST_GRT_HOLD_MARGIN ?= $(or $(KW_POST_GRT_HOLD_MARGIN_$(KW_UNIT)),25)
 # kw_extract met hold at global route with 10 ps on its field outputs, a flop, an inverter and the
 # port buffer, and lost 15 ps of it at the fast corner to the extracted parasitics, which left
-# -5.2 ps at sign-off. After global route its output ports are repaired once more with a minimum
-# output delay 25 ps below that of syn/kw.sdc. Only the repair sees that; the constraints of
-# syn/kw.sdc are read again after it, and sign-off reads them too.
-KW_PORT_HOLD_MARGIN_kw_extract = 25
-export KW_PORT_HOLD_MARGIN ?= $(or $(KW_PORT_HOLD_MARGIN_$(KW_UNIT)),0)
+# -5.2 ps at sign-off, and kw_node missed by 0.3 ps on readback_o[36] in the same way. After global
+# route the output ports of every unit are repaired once more with a minimum output delay 25 ps
+# below that of syn/kw.sdc. Only the repair sees that; the constraints of syn/kw.sdc are read again
+# after it, and sign-off reads them too.
+export KW_PORT_HOLD_MARGIN ?= 25

@@ -3,14 +3,15 @@
 # The incremental route after the last timing repair of global route can move hold slack, because
 # detailed placement legalizes the new hold buffers and their nets are routed again. In kw_state
 # this left RAM write pins 23 ps short of hold at the fast corner. Repair hold again with the global
-# route parasitics while any endpoint is negative, to the flow's usual 10 ps margin, and route the
-# changed nets again, at most three times.
+# route parasitics while the worst endpoint is under the floor of syn/config.mk, to its margin, and
+# route the changed nets again, at most three times.
+set floor $::env(KW_POST_GRT_HOLD_FLOOR)
 set margin $::env(KW_POST_GRT_HOLD_MARGIN)
 for {set pass 1} {$pass <= 3} {incr pass} {
   estimate_parasitics -global_routing
   set slack [expr {[sta::worst_slack_cmd min] * 1e12}]
-  puts [format "post_grt: pass %d, worst hold slack %.1f ps" $pass $slack]
-  if {$slack >= 0} {
+  puts [format "post_grt: pass %d, worst hold slack %.1f ps, floor %s ps" $pass $slack $floor]
+  if {$slack >= $floor} {
     break
   }
 

@@ -424,6 +424,112 @@ script that the table names.
      - Without it about half of the cells of ``kw_node_tree`` selected and compared constant bins
        (see `kw_node`_).
 
+Layouts of the release round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit was laid out again on the RTL of commit 674f59d with the current ``syn/kw.sdc``, from
+``make pnr UNIT=<unit> NUM_CORES=<n>`` (1 to 4 threads) on an 8-core, 23 GB machine that ran up to
+six layouts and the simulation builds of other work at once. Every output port is repaired once
+more after global route with a minimum output delay 25 ps below that of ``syn/kw.sdc``
+(``KW_PORT_HOLD_MARGIN``). ``kw_state`` is repaired after global route whenever its worst hold slack
+is under 20 ps, to 30 ps, and ``kw_node`` under 15 ps, to 25 ps. The other units are repaired only
+on negative hold, to 10 ps.
+
+.. list-table:: ``make pnr UNIT=<unit>`` of the release round
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Router violations
+     - Time of stages
+     - Memory
+     - Result
+   * - ``kw_msgsplit``
+     - ``KW_CFG_PNR``
+     - 4,157
+     - 433
+     - +453.2
+     - +937.4
+     - +67.5
+     - +18.4
+     - 0
+     - 9 min
+     - 1.9 GB
+     - pass
+   * - ``kw_ctx``
+     - ``KW_CFG_PNR``
+     - 7,801
+     - 904
+     - +1,274.4
+     - +1,774.0
+     - +68.8
+     - +11.8
+     - 0
+     - 68 min
+     - 2.9 GB
+     - pass
+   * - ``kw_node``
+     - ``KW_CFG_PNR_REDUCED``
+     - 19,173
+     - 2,246
+     - +164.3
+     - +670.6
+     - +91.3
+     - +13.7
+     - 0
+     - 59 min
+     - 5.6 GB
+     - pass
+   * - ``kw_tree``
+     - ``KW_CFG_PNR_REDUCED``
+     - 20,749
+     - 2,531
+     - +328.9
+     - +665.7
+     - +54.3
+     - +4.6
+     - 0
+     - 97 min
+     - 6.0 GB
+     - pass
+   * - ``kw_feature``
+     - ``KW_CFG_PNR_REDUCED``
+     - 25,924
+     - 2,875
+     - +767.5
+     - +1,545.9
+     - +49.3
+     - +6.7
+     - 0
+     - 86 min
+     - 6.7 GB
+     - pass
+
+The other seven units have no finished layout in this round.
+
+* ``kw_ingress``: the first attempt ran the hold repair after global route with a floor of 15 ps for
+  every unit. It found 2,523 endpoints under 25 ps with a worst slack of +10.0 ps, inserted 3,500
+  hold buffers (12.5% more area) and stopped in the incremental global route on congestion
+  (``GRT-0232``). The floor is now 0 for every unit except ``kw_state`` and ``kw_node``, and
+  ``kw_ingress`` runs at a utilization of 25. The second attempt was in detailed routing when this
+  page was written.
+* ``kw_state``: the second attempt of this round. Its repair after global route took two passes and
+  123 minutes (-15.8 ps, then +26.6 ps over 6,263 endpoints), and left +101.3 ps of setup slack. Its
+  detailed route had started when this page was written.
+* ``kw_instcam``: its detailed route was killed by the kernel for memory at 90% of its first pass,
+  with 4,426 violations and 11.8 GB, while another detailed route and simulation builds ran beside
+  it. That is no result of the layout.
+* ``kw_binner``: its detailed route was killed for memory in the same way after 92 minutes at one
+  thread (660 violations at 30% of its second pass). It was resumed from global route and had not
+  finished.
+* ``kw_csr`` and ``kw_extract`` were in detailed routing, and ``kw_align`` was not started.
+
 Layout results
 ~~~~~~~~~~~~~~
 

@@ -59,7 +59,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # pin at the placer's spacing of two tracks (about nine pins per micron of perimeter).
 KW_UTILIZATION_kw_msgsplit = 20
 KW_UTILIZATION_kw_ctx = 20
-KW_UTILIZATION_kw_ingress = 30
+KW_UTILIZATION_kw_ingress = 25
 KW_UTILIZATION_kw_state = 35
 # kw_instcam and kw_extract did not finish detailed routing at 40% and a density of 0.60, with 813
 # and 1,627 violations left after more than three hours and no overflow at global route. Global
@@ -91,14 +91,17 @@ export HOLD_SLACK_MARGIN ?= $(or $(KW_HOLD_MARGIN_$(KW_UNIT)),10)
 export PRE_CTS_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/post_grt.tcl
-# The extracted parasitics of sign-off take up to 15 ps of the hold slack that global route leaves
-# at the fast corner, so a layout that ends global route with less than 15 ps is repaired again to
-# 25 ps. kw_state lost 13 ps on paths into its RAM tiles and from ram_read_i, and ended at -5.0 ps
-# after a check that left +8.0 ps, so it is repaired below 20 ps to 30 ps.
+# A layout that ends global route with negative hold is repaired to 10 ps. The extracted parasitics
+# of sign-off take up to 15 ps of that at the fast corner, which kw_state lost on paths into its RAM
+# tiles and from ram_read_i (-5.0 ps after a check that left +8.0 ps), so kw_state is repaired
+# whenever it is under 20 ps, to 30 ps. A floor of 15 ps on kw_ingress added 3,500 hold buffers to
+# its 2,523 port paths and stopped global route on congestion, so the other units keep a floor of 0.
 KW_POST_GRT_HOLD_FLOOR_kw_state = 20
 KW_POST_GRT_HOLD_MARGIN_kw_state = 30
-export KW_POST_GRT_HOLD_FLOOR ?= $(or $(KW_POST_GRT_HOLD_FLOOR_$(KW_UNIT)),15)
-export KW_POST_GRT_HOLD_MARGIN ?= $(or $(KW_POST_GRT_HOLD_MARGIN_$(KW_UNIT)),25)
+KW_POST_GRT_HOLD_FLOOR_kw_node = 15
+KW_POST_GRT_HOLD_MARGIN_kw_node = 25
+export KW_POST_GRT_HOLD_FLOOR ?= $(or $(KW_POST_GRT_HOLD_FLOOR_$(KW_UNIT)),0)
+export KW_POST_GRT_HOLD_MARGIN ?= $(or $(KW_POST_GRT_HOLD_MARGIN_$(KW_UNIT)),10)
 # kw_extract met hold at global route with 10 ps on its field outputs, a flop, an inverter and the
 # port buffer, and lost 15 ps of it at the fast corner to the extracted parasitics, which left
 # -5.2 ps at sign-off, and kw_node missed by 0.3 ps on readback_o[36] in the same way. After global

@@ -83,13 +83,12 @@ comparators and CAM entries one register copy serves, and are 16 and 4 in `KW_CF
 
 ## Release status
 
-This version is not release 1.0, because `make pnr` is not clean. Every feature is in RTL and
-tested at the top level, and coverage, proofs and mutants pass in CI. This version sends every
-signal that reached all trees, comparators or CAM entries of the shipped build through register
-copies, one per tree, per group of 32 comparators or per group of 64 CAM entries, and times every
-unit port with a driving cell and a load (see Synthesis). `kw_state` now routes with no violation,
-but misses hold at the fast corner by 5.0 ps. The units whose RTL or constraints changed have not
-all been laid out again (see Layout and Known issues).
+This version is not release 1.0, because `make pnr` is not clean yet. Every feature is in RTL and
+tested at the top level, and coverage, proofs and mutants pass in CI. The RTL is that of commit
+674f59d, unchanged since. In the layout round on this RTL, `kw_msgsplit`, `kw_ctx`, `kw_node`,
+`kw_tree` and `kw_feature` pass at both corners. The layouts of the other seven units had not
+finished when this version was written (see Layout and Known issues). `make coverage` of the whole
+list passes on this RTL.
 
 ## Results
 
@@ -165,42 +164,32 @@ each stage edge and the fan-out table are in [doc/implementation.rst](doc/implem
 
 `make pnr` lays out each unit on its own at a layout build and signs it off at the slow (WC) and
 fast (BC) corners. It fails on an unrouted net, a router violation, or negative setup or hold slack.
-The first table gives the figures of `make pnr UNIT=<unit>` of this round, on this RTL and signed
-off against the current `syn/kw.sdc`, as worst slack in ps with the total negative slack in
-brackets where it is not zero. Cells include inserted buffers.
+Every row below measured the RTL of commit 674f59d against the current `syn/kw.sdc` and
+`syn/config.mk`, from `make pnr UNIT=<unit>`, as worst slack in ps. Cells include inserted buffers.
 
 | Unit | Build | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---:|---:|---:|---:|---:|---:|---|
-| `kw_ctx` | `KW_CFG_PNR` | 7,094 | +1,347.8 | +1,793.5 | +37.3 | +3.3 | 0 | pass |
-| `kw_node` | `KW_CFG_PNR_REDUCED` | 17,515 | +163.5 | +679.2 | +66.0 | -0.3 (-0.3) | 0 | miss, hold on the output `readback_o[36]` |
-| `kw_tree` | `KW_CFG_PNR_REDUCED` | 20,623 | +326.1 | +661.6 | +54.3 | +5.7 | 0 | pass |
-| `kw_state` | `KW_CFG_PNR` | 46,040 | +216.5 | +483.3 | +15.8 | -5.0 (-33.9) | 0 | miss, hold (sixth attempt, tiles on the track grid; stages with the earlier constraints, sign-off with the current ones) |
+| `kw_msgsplit` | `KW_CFG_PNR` | 4,157 | +453.2 | +937.4 | +67.5 | +18.4 | 0 | pass |
+| `kw_ctx` | `KW_CFG_PNR` | 7,801 | +1,274.4 | +1,774.0 | +68.8 | +11.8 | 0 | pass |
+| `kw_node` | `KW_CFG_PNR_REDUCED` | 19,173 | +164.3 | +670.6 | +91.3 | +13.7 | 0 | pass |
+| `kw_tree` | `KW_CFG_PNR_REDUCED` | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
+| `kw_feature` | `KW_CFG_PNR_REDUCED` | 25,924 | +767.5 | +1,545.9 | +49.3 | +6.7 | 0 | pass |
+| `kw_ingress` | `KW_CFG_PNR` | | | | | | | not finished: the first attempt stopped in global route on congestion, the second was in detailed routing |
+| `kw_state` | `KW_CFG_PNR` | | | | | | | not finished: second attempt, global route left +26.6 ps hold and +101.3 ps setup, detailed routing not finished |
+| `kw_instcam` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished: detailed route killed for memory at 90% |
+| `kw_binner` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished: detailed route killed for memory, resumed, not finished |
+| `kw_csr` | `KW_CFG_PNR` | | | | | | | not finished, in detailed routing |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished, in detailed routing |
+| `kw_align` | `KW_CFG_PNR` | | | | | | | not started in this round |
 
-The other units were last laid out in the earlier round, with every input driven ideally and every
-output loaded with 3 fF, and none of them was signed off against the current constraints. Their RTL
-has changed since, except that of `kw_msgsplit`, `kw_ingress` and `kw_align`, so none of these rows
-is current:
-
-| Unit | Build | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
-|---|---|---:|---:|---:|---:|---:|---:|---|
-| `kw_msgsplit` | `KW_CFG_PNR` | 3,832 | +485.2 | +950.8 | +45.8 | +5.5 | 0 | pass, earlier constraints |
-| `kw_ingress` | `KW_CFG_PNR` | 16,943 | +332.3 | +884.3 | +51.5 | +3.8 | 0 | pass, earlier constraints |
-| `kw_align` | `KW_CFG_PNR` | 27,753 | +547.4 | +707.5 | +47.8 | +4.7 | 0 | pass, earlier constraints |
-| `kw_csr` | `KW_CFG_PNR` | 22,100 | +1,296.4 | +1,770.9 | +53.3 | +6.2 | 0 | not current, earlier RTL |
-| `kw_feature` | `KW_CFG_PNR_REDUCED` | 26,279 | +794.4 | +1,561.5 | +37.7 | +4.8 | 0 | not current, earlier RTL |
-| `kw_binner` | `KW_CFG_PNR_REDUCED` | 22,151 | +569.5 | +1,371.1 | +38.3 | +2.0 | 0 | not current, earlier RTL |
-| `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,545 | +253.1 | +754.8 | +48.0 | +5.1 | 0 | not current, earlier RTL |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | 41,450 | +441.3 | +1,334.6 | +52.9 | +2.7 | 0 | not current, earlier RTL |
-
-The layouts of `kw_binner`, `kw_csr` and `kw_feature` of this round were stopped before detailed
-routing to free the memory of the machine. The settings and their reasons, area, run time, memory
-and the history of each unit are in [doc/implementation.rst](doc/implementation.rst).
+The settings, the history of each unit and the rows of earlier rounds are in
+[doc/implementation.rst](doc/implementation.rst).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` routes with no violation since its RAM tiles sit on the M4 and M5 track grid, but its sign-off misses hold at the fast corner by 5.0 ps (total -33.9 ps), on a path from `ram_read_i` and on RAM write and address pins, after the global route hold check left +8.0 ps. That is the first of the two attempts that this round gives it. Of the units whose RTL changed, `kw_ctx` and `kw_tree` pass again, `kw_node` misses hold at the fast corner by 0.3 ps on one output, and `kw_binner`, `kw_csr`, `kw_feature`, `kw_instcam` and `kw_extract` have not been laid out again. No other unit has been signed off against the current constraints. |
+| `make pnr` not clean | Seven units have no finished layout on this RTL. `kw_instcam` and `kw_binner` lost their detailed route to the memory of the 23 GB machine while other layouts ran beside them, and `kw_state`, `kw_extract`, `kw_csr` and `kw_ingress` were still in detailed routing when this version was written. `kw_ingress` stopped in global route in its first attempt of this round, after a 15 ps hold floor added 3,500 hold buffers. `kw_align` was not started. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
 | CI time on this RTL | The only `.ci/run` of this RTL took 2,078 s on an 8-core machine shared with two layouts, `make targets` and `make gls`, over the 30 minutes of the target. Neither an idle 8-core run nor a 2-core run was made. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |

@@ -125,9 +125,10 @@ Notes on the figures:
   bit with the model, and `config_ordering` shows that a read, an ARM or a live-table read in the
   first cycle after a write's response sees the write.
 - Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 68 points excluded
-  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage` of the whole list
-  was not run on this RTL, so it is not known whether the CI list still reaches every point that the
-  whole list reaches.
+  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage NPROC=2` of the whole
+  list (54 tests) passed on this RTL with 776 of 776 lines, 559 of 559 branches and 120 of 120 bins,
+  and the CI list reaches all 1,010 points that the whole list reaches (line `coverage: the tests
+  of dv/coverage/ci_tests.txt reach`).
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, but
   `messages` also assumes a trigger end of at most byte 262 (see Known issues). The copies of the
   CAM commit are assumed equal to the commit in the pipeline and link proofs, which the context

@@ -510,25 +510,97 @@ on negative hold, to 10 ps.
      - 86 min
      - 6.7 GB
      - pass
+   * - ``kw_binner``
+     - ``KW_CFG_PNR_REDUCED``
+     - 25,269
+     - 2,872
+     - +600.5
+     - +1,401.6
+     - +63.4
+     - +14.1
+     - 0
+     - 170 min
+     - 6.6 GB
+     - pass
+   * - ``kw_csr``
+     - ``KW_CFG_PNR``
+     - 25,250
+     - 2,994
+     - +1,367.0
+     - +1,762.6
+     - +54.5
+     - +4.6
+     - 0
+     - 144 min
+     - 6.3 GB
+     - pass
+   * - ``kw_instcam``
+     - ``KW_CFG_PNR_REDUCED``
+     - 34,988
+     - 4,592
+     - +153.1
+     - +730.3
+     - +47.8
+     - +6.6
+     - 0
+     - 57 min
+     - 13.2 GB
+     - pass
+   * - ``kw_extract``
+     - ``KW_CFG_PNR_REDUCED``
+     - 40,770
+     - 4,453
+     - +479.3
+     - +1,378.5
+     - +54.8
+     - -1.2 (-1.2)
+     - 0
+     - 199 min
+     - 12.8 GB
+     - miss: hold at BC
+   * - ``kw_align``
+     - ``KW_CFG_PNR``
+     - 27,698
+     - 3,463
+     - +557.9
+     - +714.1
+     - +43.5
+     - -0.5 (-0.5)
+     - 0
+     - 82 min
+     - 7.5 GB
+     - miss: hold at BC
+   * - ``kw_ingress``
+     - ``KW_CFG_PNR``
+     - 17,311
+     - 2,112
+     - +314.9
+     - +884.0
+     - +16.8
+     - -7.1 (-28.0)
+     - 0
+     - 137 min
+     - 5.7 GB
+     - miss: hold at BC
 
-The other seven units have no finished layout in this round.
+Time of stages is the sum of the stage logs; for ``kw_binner`` and ``kw_instcam`` it includes the
+detailed route that the kernel killed for memory, after which ``make pnr PNR_RESUME=1`` continued
+from global route. ``kw_instcam`` closes its side of the CAM to state RAM crossing after layout
+with the load of the 20 RAM address pins in ``syn/kw.sdc`` (+153.1 ps setup at WC), which its
+``make synth-unit`` netlist missed by 127.2 ps with an unsized output gate.
 
 * ``kw_ingress``: the first attempt ran the hold repair after global route with a floor of 15 ps for
   every unit. It found 2,523 endpoints under 25 ps with a worst slack of +10.0 ps, inserted 3,500
   hold buffers (12.5% more area) and stopped in the incremental global route on congestion
   (``GRT-0232``). The floor is now 0 for every unit except ``kw_state`` and ``kw_node``, and
-  ``kw_ingress`` runs at a utilization of 25. The second attempt was in detailed routing when this
-  page was written.
+  ``kw_ingress`` runs at a utilization of 25. The second attempt (in the table) misses hold at the
+  fast corner by 7.1 ps, which ends its two attempts.
+* ``kw_extract`` and ``kw_align`` miss hold at the fast corner by 1.2 and 0.5 ps on their first
+  attempt of this round. No second attempt was run.
 * ``kw_state``: the second attempt of this round. Its repair after global route took two passes and
   123 minutes (-15.8 ps, then +26.6 ps over 6,263 endpoints), and left +101.3 ps of setup slack. Its
-  detailed route had started when this page was written.
-* ``kw_instcam``: its detailed route was killed by the kernel for memory at 90% of its first pass,
-  with 4,426 violations and 11.8 GB, while another detailed route and simulation builds ran beside
-  it. That is no result of the layout.
-* ``kw_binner``: its detailed route was killed for memory in the same way after 92 minutes at one
-  thread (660 violations at 30% of its second pass). It was resumed from global route and had not
-  finished.
-* ``kw_csr`` and ``kw_extract`` were in detailed routing, and ``kw_align`` was not started.
+  detailed route was run again from global route and had not finished when this page was written,
+  so ``kw_state`` has no layout on this RTL.
 
 Layout results
 ~~~~~~~~~~~~~~

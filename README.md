@@ -83,12 +83,23 @@ comparators and CAM entries one register copy serves, and are 16 and 4 in `KW_CF
 
 ## Release status
 
-This version is not release 1.0, because `make pnr` is not clean yet. Every feature is in RTL and
-tested at the top level, and coverage, proofs and mutants pass in CI. The RTL is that of commit
-674f59d, unchanged since. In the layout round on this RTL, `kw_msgsplit`, `kw_ctx`, `kw_node`,
-`kw_tree` and `kw_feature` pass at both corners. The layouts of the other seven units had not
-finished when this version was written (see Layout and Known issues). `make coverage` of the whole
-list passes on this RTL.
+This version is not release 1.0: `make pnr` is not clean at the fast corner. Every feature is in RTL
+and tested at the top level, and coverage, proofs and mutants pass in CI. The RTL is that of commit
+674f59d, unchanged since, and every figure below measured it. In the layout round on this RTL,
+eight units pass at both corners (`kw_msgsplit`, `kw_ctx`, `kw_node`, `kw_tree`, `kw_feature`,
+`kw_binner`, `kw_csr`, `kw_instcam`), and `kw_instcam` closes its side of the CAM to state RAM
+crossing after layout. The misses, from `make pnr UNIT=<unit>`, are hold slack at the fast corner:
+
+- `kw_ingress` -7.1 ps (total -28.0 ps) after its two attempts of this round (the first stopped in
+  global route on congestion);
+- `kw_extract` -1.2 ps and `kw_align` -0.5 ps, each on its first attempt of this round;
+- `kw_state` has no finished layout on this RTL: its second attempt of this round left +26.6 ps of
+  hold and +101.3 ps of setup after global route, and its detailed route was not finished when this
+  version was written. Its best finished layout, of the earlier round, missed hold at the fast
+  corner by 5.0 ps.
+
+`make coverage` of the whole list passes on this RTL. The listing of the remaining fan-out drivers
+by kind with their `make synth-unit` slack at the shipped size was not made (see Known issues).
 
 ## Results
 
@@ -110,7 +121,7 @@ name), as the test plan describes.
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 90 of 90 properties by k-induction, 15 of 15 cover points |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, line `latency L`, and all 14 control outputs are known through reset |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 29 killed, 1 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 2,078 s (34.6 minutes) on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,063 s (17.7 minutes) on 8 cores with no layout running, for the tree of commit b9f4904 (this RTL and testbench); 2,078 s in an earlier run on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
 
 Notes on the figures:
 
@@ -175,13 +186,13 @@ Every row below measured the RTL of commit 674f59d against the current `syn/kw.s
 | `kw_node` | `KW_CFG_PNR_REDUCED` | 19,173 | +164.3 | +670.6 | +91.3 | +13.7 | 0 | pass |
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
 | `kw_feature` | `KW_CFG_PNR_REDUCED` | 25,924 | +767.5 | +1,545.9 | +49.3 | +6.7 | 0 | pass |
-| `kw_ingress` | `KW_CFG_PNR` | | | | | | | not finished: the first attempt stopped in global route on congestion, the second was in detailed routing |
+| `kw_ingress` | `KW_CFG_PNR` | 17,311 | +314.9 | +884.0 | +16.8 | -7.1 | 0 | miss: hold at BC, second attempt |
 | `kw_state` | `KW_CFG_PNR` | | | | | | | not finished: second attempt, global route left +26.6 ps hold and +101.3 ps setup, detailed routing not finished |
-| `kw_instcam` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished: detailed route killed for memory at 90% |
-| `kw_binner` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished: detailed route killed for memory, resumed, not finished |
-| `kw_csr` | `KW_CFG_PNR` | | | | | | | not finished, in detailed routing |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | | | | | | | not finished, in detailed routing |
-| `kw_align` | `KW_CFG_PNR` | | | | | | | not started in this round |
+| `kw_instcam` | `KW_CFG_PNR_REDUCED` | 34,988 | +153.1 | +730.3 | +47.8 | +6.6 | 0 | pass |
+| `kw_binner` | `KW_CFG_PNR_REDUCED` | 25,269 | +600.5 | +1,401.6 | +63.4 | +14.1 | 0 | pass |
+| `kw_csr` | `KW_CFG_PNR` | 25,250 | +1,367.0 | +1,762.6 | +54.5 | +4.6 | 0 | pass |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | 40,770 | +479.3 | +1,378.5 | +54.8 | -1.2 | 0 | miss: hold at BC, first attempt |
+| `kw_align` | `KW_CFG_PNR` | 27,698 | +557.9 | +714.1 | +43.5 | -0.5 | 0 | miss: hold at BC, first attempt |
 
 The settings, the history of each unit and the rows of earlier rounds are in
 [doc/implementation.rst](doc/implementation.rst).
@@ -190,14 +201,15 @@ The settings, the history of each unit and the rows of earlier rounds are in
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | Seven units have no finished layout on this RTL. `kw_instcam` and `kw_binner` lost their detailed route to the memory of the 23 GB machine while other layouts ran beside them, and `kw_state`, `kw_extract`, `kw_csr` and `kw_ingress` were still in detailed routing when this version was written. `kw_ingress` stopped in global route in its first attempt of this round, after a 15 ps hold floor added 3,500 hold buffers. `kw_align` was not started. |
+| `make pnr` not clean | Hold at the fast corner misses by 7.1 ps in `kw_ingress` (two attempts in this round), 1.2 ps in `kw_extract` and 0.5 ps in `kw_align` (one attempt each), and `kw_state` has no finished layout on this RTL (its best, of the earlier round, missed by 5.0 ps). Setup passes at both corners in every finished layout. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| CI time on this RTL | The only `.ci/run` of this RTL took 2,078 s on an 8-core machine shared with two layouts, `make targets` and `make gls`, over the 30 minutes of the target. Neither an idle 8-core run nor a 2-core run was made. |
+| CI time on 2 cores | `.ci/run` of this RTL took 1,063 s on 8 cores with no layout running. No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
 | Fan-out beyond the register copies | `make fanout` fails: 26,361 drivers of the shipped build drive more loads than their signal does at the layout build. Most of them drive loads that grow with the number of features, types, descriptors or lanes, which the reduced layout build shrinks and the copies do not divide (the context and bin selects of each tree's node copies in `kw_node`, 32 features against 8, the map selects of each comparator group in `kw_binner`, the type table of `kw_extract`). The register that feeds a set of copies, and `shadow_i` and `readback_i` of `kw_binner`, `kw_node` and `kw_tree`, drive one flop per copy, 32 at the shipped size (see [doc/implementation.rst](doc/implementation.rst)). |
-| CAM to state RAM crossing before placement | `kw_instcam` misses its side of the crossing by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of the 20 RAM address pins that `syn/kw.sdc` now puts on `ram_read_o`. Layout sizes that gate, but `kw_instcam` has not been laid out at these constraints. |
+| CAM to state RAM crossing before placement | `kw_instcam` misses its side of the crossing by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of the 20 RAM address pins that `syn/kw.sdc` puts on `ram_read_o`. Its layout sizes that gate and passes with +153.1 ps of setup at the slow corner; the crossing is not timed across both unit layouts together. |
 | Late shadow writes not seen by a test | A unit that stored a shadow write three edges after `kw_ctx` sends it, one more than the design allows, would pass every test, because a register access after the write's response reaches `kw_ctx` five cycles later. Only the `kw_ctx` assertion on the request spacing and the context proof cover the two-edge bound. |
-| Thin hold margins after layout | The layouts that pass end with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps repair margin, because the OpenRCX parasitics of sign-off take about half of it. In this round `kw_node` misses by 0.3 ps on one output and `kw_state` by 5.0 ps, and `kw_extract` needed 25 ps more on its output ports in the earlier round. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps). A hold uncertainty of its own has not been tried, and a hold repair after detailed routing, tried on a copy of the `kw_state` layout, broke its detailed route (see [doc/implementation.rst](doc/implementation.rst)). |
+| Thin hold margins after layout | The layouts that pass end with 4.6 to 18.4 ps of hold slack at the fast corner, and three miss by 0.5 to 7.1 ps, below the 10 ps repair margin, because the OpenRCX parasitics of sign-off take about half of it. In the earlier round `kw_node` missed by 0.3 ps and `kw_state` by 5.0 ps, and `kw_extract` needed 25 ps more on its output ports. The repair adds 1,000 to 7,000 buffers per unit, nearly all on port paths without logic, because `syn/kw.sdc` applies the whole 50 ps clock uncertainty to hold and asks for 20 ps of hold at each output port (a minimum output delay of -20 ps). A hold uncertainty of its own has not been tried, and a hold repair after detailed routing, tried on a copy of the `kw_state` layout, broke its detailed route (see [doc/implementation.rst](doc/implementation.rst)). |
+| Fan-out drivers not listed with their slack | The listing in doc/implementation.rst of the drivers that `make fanout` reports, by kind, with their largest load at the shipped and layout builds and the `make synth-unit` slack of the worst path through each, was not made: it needs `make synth-unit` of every unit at the shipped size, which did not fit beside the layouts on the 23 GB machine. These nets are timed only before placement, and only at the shipped size by `make synth-unit`. |
 | Gate-level check at a reduced build | The whole block at `KW_CFG_PNR` would not fit the flattening and Verilator build on a 23 GB machine, so `make gls` runs at `KW_CFG_SMALL`. Its Icarus check covers an idle reset only, and no layout netlist has been simulated. |
 | Frames built before the simulation | `dv/gen/kw_gen.py` builds the frames, and so their start alignments and message lengths, before the simulation starts. Ensembles, gaps, bursts, live writes and swap points are drawn with `randomize()`. |
 | Solver limits of Verilator 5.052 | Its z3 interface mishandles `dist` constraints, signed ranges under `->` and rand array indices, so branch percentages and per-entry values are drawn from `kw_rng` within the limits that `randomize()` chose. |

@@ -121,7 +121,7 @@ name), as the test plan describes.
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 90 of 90 properties by k-induction, 15 of 15 cover points |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, line `latency L`, and all 14 control outputs are known through reset |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 29 killed, 1 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,063 s (17.7 minutes) on 8 cores with no layout running, for the tree of commit b9f4904 (this RTL and testbench); 2,078 s in an earlier run on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,064 s (17.7 minutes) on 8 cores with no layout running, on a clean clone of the commit that wrote this status (RTL and testbench of 674f59d); 2,078 s in an earlier run on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
 
 Notes on the figures:
 
@@ -203,7 +203,7 @@ The settings, the history of each unit and the rows of earlier rounds are in
 |---|---|
 | `make pnr` not clean | Hold at the fast corner misses by 7.1 ps in `kw_ingress` (two attempts in this round), 1.2 ps in `kw_extract` and 0.5 ps in `kw_align` (one attempt each), and `kw_state` has no finished layout on this RTL (its best, of the earlier round, missed by 5.0 ps). Setup passes at both corners in every finished layout. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| CI time on 2 cores | `.ci/run` of this RTL took 1,063 s on 8 cores with no layout running. No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
+| CI time on 2 cores | `.ci/run` of this RTL took 1,064 s on 8 cores with no layout running. No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
 | Fan-out beyond the register copies | `make fanout` fails: 26,361 drivers of the shipped build drive more loads than their signal does at the layout build. Most of them drive loads that grow with the number of features, types, descriptors or lanes, which the reduced layout build shrinks and the copies do not divide (the context and bin selects of each tree's node copies in `kw_node`, 32 features against 8, the map selects of each comparator group in `kw_binner`, the type table of `kw_extract`). The register that feeds a set of copies, and `shadow_i` and `readback_i` of `kw_binner`, `kw_node` and `kw_tree`, drive one flop per copy, 32 at the shipped size (see [doc/implementation.rst](doc/implementation.rst)). |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side of the crossing by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of the 20 RAM address pins that `syn/kw.sdc` puts on `ram_read_o`. Its layout sizes that gate and passes with +153.1 ps of setup at the slow corner; the crossing is not timed across both unit layouts together. |

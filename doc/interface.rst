@@ -283,7 +283,7 @@ Per-instrument state
 
 Each instrument has 8 state words of 64 bits, zero after reset and after a commit that clears them.
 A message that hits in the CAM reads the words of its instrument as they stand after the updates of
-every earlier accepted message. At the end of a message that hit, each word w is updated by the
+the earlier accepted messages of its own frame and of every earlier frame that ended good. At the end of a message that hit, each word w is updated by the
 rule ``TYPE[t].UPDATE[w]`` of the message's type and context, using the value v of the rule's
 descriptor, modulo 2^64.
 
@@ -316,12 +316,18 @@ descriptor, modulo 2^64.
      - unchanged
 
 A rule whose descriptor is missing for the message (not present, or without a lane) leaves the word
-unchanged. Ops 4 and 5 need no descriptor and always apply. The updates are applied for decisions
-and flagged passes, including messages whose record is later suppressed or retracted because of an
-FCS error. A message dropped as no model, unknown type, no key or CAM miss updates nothing.
+unchanged. Ops 4 and 5 need no descriptor and always apply. Decisions and flagged passes update
+state. A message dropped as no model, unknown type, no key or CAM miss updates nothing.
+
+The updates of a frame take effect only when its last beat arrives without the FCS-error flag. If
+that beat carries the flag, every update of the frame is discarded, including those of messages
+whose records had already left, so an errored frame never changes state. Later messages of the same
+frame still see the frame's earlier updates, because their records are suppressed or retracted with
+the frame.
 
 If ``INST_CAM[i]`` is committed (see `Live tables`_) after a message looked up entry i and before
-the message's update is written, the update is discarded. Later messages never see it.
+its frame's last beat has made the update take effect, the update is discarded. Later messages never
+see it.
 
 Features
 ~~~~~~~~
@@ -430,8 +436,8 @@ F was transferred at edge E + 3 or earlier, a retract record is transferred at e
 Its sequence field is the first such record's sequence number and its instrument field is the span,
 the last such record's sequence number minus the first plus one (1 to 8). Drops of F that lie
 between them have no record of their own. The retract's timestamp is F's, and its score, action and
-context are 0. Retracts are counted in ``RETRACTS``. An errored frame never blocks or undoes a
-state update.
+context are 0. Retracts are counted in ``RETRACTS``. No update of an errored frame changes state
+(see `Per-instrument state`_).
 
 Contexts
 --------
@@ -501,8 +507,9 @@ Loading and swapping
    the flip. The old copy is now the shadow.
 
 A message is in flight from its acceptance until its outcome has been resolved and its state
-update written. ``SWAPPED`` is set no later than 16 cycles after the last beat of the last message
-of the old context.
+update written or discarded, which happens no earlier than the last beat of its frame. ``SWAPPED``
+is set no later than 16 cycles after the last beat of the last frame that holds a message of the
+old context.
 
 To roll back, write ``CTX_CRC_EXPECT`` with the old image's CRC and ``CTX_ARM`` with 1 without
 writing the shadow. The old copy is scanned and swapped in the same way.
@@ -562,13 +569,13 @@ A write of ``INST_ACT[i].BUY`` goes to a staging register, and a write of ``INST
 both thresholds of entry i at once.
 
 Timing of live writes. Let a write's data be transferred at edge w and its response at edge b, and
-let the message's key field end in the beat transferred at edge k and its last present byte in the
-beat transferred at edge e.
+let the message's key field end in the beat transferred at edge k and its frame's last beat be
+transferred at edge f.
 
 * A commit or ``INST_ACT`` write with b + 8 <= k is seen by the message's lookup. One with w >= k + 8
   is not. In between the order is free.
-* A commit to the message's instrument with w >= k + 8 and b + 8 <= e discards the message's state
-  update. One with w >= e + 8 does not. Otherwise the order is free.
+* A commit to the message's instrument with w >= k + 8 and b + 8 <= f discards the message's state
+  update. One with w >= f + 8 does not. Otherwise the order is free.
 
 Register map
 ------------

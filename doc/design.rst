@@ -36,8 +36,9 @@ Units
      - 256 x 64-bit CAM, match, encode, per-message instrument and stale flag
      - 256 x 65 flops
    * - ``kw_state``
-     - state words and action thresholds read at key match, update at message end, bypass
-     - ``kw_ram_1r1w``: state 256 x 512, ``INST_ACT`` 256 x 44 twice
+     - state words and action thresholds read at key match, update at message end, pending writes
+       until the frame ends good, forwarding, state retirement
+     - ``kw_ram_1r1w``: state 256 x 512, ``INST_ACT`` 256 x 44 twice; 16 pending rows in flops
    * - ``kw_feature``
      - feature lanes, offset, state word, shift and saturation
      - features, two copies
@@ -346,10 +347,24 @@ are ignored. ``kw_ctx`` ORs the answers. Model flops are not reset. Control stat
 ``kw_msgsplit`` samples ``ctxs_t`` when it accepts a message and reports every acceptance to
 ``kw_ctx`` (``acc_t``). ``acc_t.next_sequence`` is valid in every cycle and holds the sequence number
 the next accepted message will get, counting an acceptance reported in the same cycle. ``kw_ctx``
-samples it one cycle after the flip. ``kw_align`` reports every slot with ``last`` set (``ret_t``), which retires
-the message. ``kw_ctx`` counts each context's messages between the two and reports ``SWAPPED`` when
-the old context's count is zero after the flip, allowing for the acceptances still in its input
-register.
+samples it one cycle after the flip.
+
+A message retires twice, once for its outcome and once for its state. ``kw_align`` reports every
+slot with ``last`` set (``ret_t`` on ``retire_i``) when the outcome has been resolved. ``kw_state``
+reports every message when it leaves the pending buffer (``ret_t`` on ``state_retire_i``), which is
+when its update is written or discarded. A message without an update (a drop, a CAM miss or a stale
+message) also takes an entry and leaves with it, so it retires once its frame has ended and
+the entries ahead of it have left. Either report can come first. ``kw_ctx`` keeps two counts per
+context, acceptances minus outcome retirements and acceptances minus state retirements, and reports
+``SWAPPED`` when both counts of the old context are zero after the flip, allowing for the
+acceptances still in its input register.
+
+The state retirement bounds the drain. Let the last beat of the last frame that holds an old message
+be transferred at edge f. ``kw_state`` takes the frame end at f + 2, and the frame's entries leave
+one per edge from f + 3, the last of at most eight at f + 10, because the entries of earlier frames
+have left by then. Each report is registered at the edge its entry leaves, so the count reaches zero
+at f + 11 and ``SWAPPED`` is set at f + 12, inside the 16 cycles that the specification allows. The
+outcome count gives no later figure.
 
 The scan and the swap
 ~~~~~~~~~~~~~~~~~~~~~
@@ -408,15 +423,90 @@ the per-instrument valid bits that make a cleared instrument read as zero. A loo
 edge of the match or later, and ``kw_state`` adds the commit of the cycle in which the slot sits in
 its input register, so ``slot_t.stale`` at E4 covers every commit up to that edge. A message's update
 is decided at E4 of its last slot and is discarded when ``stale`` is set there. A stale flag cannot
-be cleared by a second commit, so two commits during one message still discard its update. After E4
-the update stands. A later commit without ``CLEAR_STATE`` leaves it, and a later commit with
-``CLEAR_STATE`` clears the instrument after it, cancelling the RAM write if it has not happened yet.
+be cleared by a second commit, so two commits during one message still discard its update.
 
-``kw_state`` computes the new words in the cycle after E4, holds them as the pending write, writes the
-state RAM at the next edge and keeps the written row one more cycle. A read takes the youngest of
-these three rows that matches its index, so a key can be matched in the cycle right after the
-previous message's last slot. A read of the address being written returns the old row, and the
-bypass covers that case either way.
+Pending writes
+--------------
+
+``kw_state`` computes the new words in the cycle after E4 of the message's last slot and, at the
+next edge, puts them into ``kw_state_pending``, a ring of 16 entries in flops. Every message takes
+an entry at its end, with or without an update, carrying its frame tag, context id, instrument and
+the new row. The state RAM is written only from the oldest entry, once that entry's frame has ended.
+
+``frame_t`` is the same frame status stream that ``kw_align`` receives. The buffer keeps an end
+status per tag (open, ended good, ended errored), cleared by ``start`` and set by ``finish``. An
+entry copies the status of its tag when it enters, including a ``finish`` of the same cycle, because
+the frame's last beat often arrives before its last update is formed. A later ``finish`` of its tag
+sets the entry's own flags. The oldest entry leaves as soon as its flags show an end. It writes its
+row into the RAM when it has an update, its frame ended good and it is not stale, and it is dropped
+otherwise. Either way it is reported to ``kw_ctx`` as a state retirement. At most one entry leaves
+per cycle, so the RAM gets at most one write per cycle, in message order.
+
+A frame holds at most eight messages, and the entries of a frame can only wait together with those
+of the next frame, so 16 entries never fill in traffic from ``kw_ingress``. The unit testbench holds a
+frame's end back on purpose to fill the buffer and to push into it in the cycle in which the oldest
+entry leaves, which is allowed. A push into a full buffer without a leaving entry is an assertion
+failure.
+
+.. list-table:: Events at one edge of ``kw_state``, in the order they take effect
+   :header-rows: 1
+
+   * - Order
+     - Event
+     - Effect
+   * - 1
+     - ``finish`` of a frame
+     - its waiting updates take effect, or are dropped when ``fcs_error`` is set
+   * - 2
+     - commit to instrument i
+     - a message looked up but not yet at the edge after its last slot loses its update
+   * - 3
+     - end of a message's last slot
+     - its update is formed. It takes effect at once if its frame ended good, is dropped if the
+       frame ended errored, and waits otherwise
+   * - 4
+     - lookup of instrument i
+     - reads the newest waiting update of i, or the words in effect
+   * - 5
+     - commit to instrument i
+     - every waiting update of i is discarded. A commit with ``CLEAR_STATE`` also zeroes i and
+       discards the updates of i that have taken effect but not yet reached the RAM
+
+A commit without ``CLEAR_STATE`` never touches an update whose frame has ended good, so the
+update stands as the specification requires once the frame's last beat has made it take effect.
+The buffer takes each commit one cycle after ``kw_state`` does (``commit_q``). A read sampled at an
+edge therefore still forwards the entries that the commit of that edge discards, just as it still
+reads the row and valid bit that a clear of that edge changes, which gives step 5 after step 4. A
+clear of instrument i also blocks a write of i in the cycle in which the buffer takes it, because
+the valid bit of i is already cleared and the write would bring the old words back.
+
+Forwarding
+~~~~~~~~~~
+
+A read takes the first of these that matches its index:
+
+#. the update being formed (the message whose last slot was in the previous cycle), unless its
+   frame is known to have ended errored;
+#. the newest entry of the buffer with an update that is neither stale nor of an errored frame;
+#. the row written at the read's own edge, which the RAM returns old;
+#. the RAM row when the instrument's valid bit is set, zero otherwise.
+
+Entries that have ended good stay forwardable until they leave, and the written row covers the one
+cycle after that. A key can therefore be matched in the cycle right after the previous message's
+last slot, and messages of a frame that is still open see the frame's earlier updates.
+
+The compare and select fit the E3 to E4 cycle beside the existing update adder. ``read_index_q``,
+the entry indices and every entry flag are registers, so each entry's match is an 8-bit compare
+and four flags. The entries below the tail pointer are younger than those at or above it, because
+the ring wraps there. The match vector is split in these two halves, the highest set bit of each is
+found by a 16-bit prefix OR, and the younger half wins when it has a match. The one-hot pick then
+selects the 512-bit row with an AND-OR tree of four levels. None of this waits for the adder of the
+update being formed, which stays the longest path into the E4 words register, as before.
+
+The testbench reads ``u_state_ram.memory`` and ``entry_valid_q`` at the end of a test. Word w of
+instrument i is bits 64w + 63 to 64w of ``memory[i]``, and the row counts only while
+``entry_valid_q[i]`` is set. Updates that are still waiting are not in the RAM, so the testbench
+lets the buffer drain first, which takes at most 20 cycles after the last frame end.
 
 Scoring
 -------

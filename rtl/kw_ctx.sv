@@ -45,6 +45,7 @@ module kw_ctx
     input  acc_t     accept_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ret_t     retire_i,
+    input  ret_t     state_retire_i,
     output cnt_ctx_t count_o
 );
 
@@ -111,8 +112,9 @@ module kw_ctx
   logic                                      scan_pass;
   kw_arm_fail_e                              scan_code;
 
-  // Messages in flight per context
+  // Messages in flight per context, until the outcome and until the state update
   logic          [  InflightWidth-1:0]       inflight          [2];
+  logic          [  InflightWidth-1:0]       updating          [2];
   logic                                      old_context;
   logic                                      drained;
 
@@ -313,8 +315,10 @@ module kw_ctx
   for (genvar c = 0; c < 2; c++) begin : g_inflight
     logic add;
     logic remove;
+    logic settle;
     assign add = accept_i.accept && (accept_i.context_id == 1'(c));
     assign remove = retire_i.retire && (retire_i.context_id == 1'(c));
+    assign settle = state_retire_i.retire && (state_retire_i.context_id == 1'(c));
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         inflight[c] <= '0;
@@ -324,13 +328,24 @@ module kw_ctx
         inflight[c] <= inflight[c] - 1'b1;
       end
     end
+
+    // Count until the state update is written or discarded, which can come before the outcome
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        updating[c] <= '0;
+      end else if (add && !settle) begin
+        updating[c] <= updating[c] + 1'b1;
+      end else if (settle && !add) begin
+        updating[c] <= updating[c] - 1'b1;
+      end
+    end
   end
 
   // The acceptance report from kw_msgsplit is registered, so an acceptance that used the old
   // context can still arrive in the cycle after the flip. It holds off the zero test until it is
   // counted.
   assign old_context = !active;
-  assign drained = (inflight[old_context] == '0)
+  assign drained = (inflight[old_context] == '0) && (updating[old_context] == '0)
       && !(accept_i.accept && (accept_i.context_id == old_context));
 
   // Arm, scan, flip and drain
@@ -465,6 +480,16 @@ module kw_ctx
     assert property (@(posedge clk) disable iff (!rst_n)
                      accept_i.accept && (accept_i.context_id == 1'(c)) |-> inflight[c] != InflightMax)
     else $error("kw_ctx: context %0d in-flight count overflow", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     state_retire_i.retire && (state_retire_i.context_id == 1'(c))
+                     |-> updating[c] != '0)
+    else $error("kw_ctx: context %0d settled more state updates than it accepted", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     accept_i.accept && (accept_i.context_id == 1'(c))
+                     |-> updating[c] != InflightMax)
+    else $error("kw_ctx: context %0d state update count overflow", c);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) active != $past(active) |-> $past(scan_pass))

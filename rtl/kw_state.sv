@@ -14,7 +14,9 @@ module kw_state
     parameter type actd_t = logic,
     parameter type shw_t = logic,
     parameter type rbq_t = logic,
-    parameter type rbd_t = logic
+    parameter type rbd_t = logic,
+    parameter type frame_t = logic,
+    parameter type ret_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,7 @@ module kw_state
     input slot_t      slot_i,
     input camrd_t     ram_read_i,
     input field_bus_t field_i,
+    input frame_t     frame_i,
 
     input  commit_t commit_i,
     input  actw_t   act_write_i,
@@ -33,7 +36,8 @@ module kw_state
     output rbd_t readback_o,
 
     output slot_t  slot_o,
-    output words_t words_o
+    output words_t words_o,
+    output ret_t   retire_o
 );
 
   `include "kw_widths.svh"
@@ -226,19 +230,30 @@ module kw_state
     end
   end
 
-  // The update is final once it leaves the slot. A later commit without CLEAR_STATE
-  // leaves it, and a later clear cancels its RAM write instead.
+  // Register the message end, with its update if it has one
+  logic                                       message_end;
+  logic                                       end_valid_q;
+  logic                                       end_context_q;
+  logic  [      TagWidth-1:0]                 end_tag_q;
   logic                                       update_valid_q;
   logic  [InstIndexWidth-1:0]                 update_index_q;
   mode_e [         Words-1:0]                 update_mode_q;
   logic  [         Words-1:0][StateWidth-1:0] update_operand_q;
   logic  [         Words-1:0]                 update_carry_q;
 
+  assign message_end = slot_i.valid && slot_i.last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      end_valid_q    <= 1'b0;
+      end_context_q  <= 1'b0;
+      end_tag_q      <= '0;
       update_valid_q <= 1'b0;
       update_index_q <= '0;
     end else begin
+      end_valid_q    <= message_end;
+      end_context_q  <= slot_i.context_id;
+      end_tag_q      <= slot_i.tag;
       update_valid_q <= update_request;
       update_index_q <= slot_i.instrument;
     end
@@ -269,37 +284,79 @@ module kw_state
     end
   end
 
-  // Pending write
-  logic                        commit_clear;
-  logic                        pending_valid_q;
-  logic                        pending_cleared_q;
-  logic   [InstIndexWidth-1:0] pending_index_q;
-  words_t                      pending_words_q;
-  logic                        write_enable;
+  // Read index and instrument valid bit, sampled with the RAM read
+  logic                      read_valid_q;
+  logic [InstIndexWidth-1:0] read_index_q;
+  logic                      read_entry_valid_q;
+
+  // Hold the update until its frame ends. The buffer takes each commit one cycle late, so a read
+  // at an edge still forwards the entries that the commit of that edge discards, just as it still
+  // reads the row that a clear of that edge zeroes.
+  typedef struct packed {
+    logic                      valid;
+    logic                      update;
+    logic                      context_id;
+    logic [TagWidth-1:0]       tag;
+    logic [InstIndexWidth-1:0] index;
+    words_t                    words;
+  } pending_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [InstIndexWidth-1:0] index;
+    words_t                    words;
+  } row_write_t;
+
+  logic       commit_clear;
+  commit_t    commit_q;
+  pending_t   pending_push;
+  row_write_t pending_lookup;
+  row_write_t ram_write;
+  logic       update_errored;
+  logic       write_enable;
 
   assign commit_clear = commit_i.valid && commit_i.clear_state;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid_q   <= 1'b0;
-      pending_cleared_q <= 1'b0;
-      pending_index_q   <= '0;
+      commit_q <= '0;
     end else begin
-      pending_valid_q   <= update_valid_q;
-      pending_cleared_q <= commit_clear && commit_i.index == update_index_q;
-      pending_index_q   <= update_index_q;
+      commit_q <= commit_i;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (update_valid_q) begin
-      pending_words_q <= update_words;
-    end
-  end
+  assign pending_push = '{
+          valid: end_valid_q,
+          update: update_valid_q,
+          context_id: end_context_q,
+          tag: end_tag_q,
+          index: update_index_q,
+          words: update_words
+      };
 
-  // A clear in the write's own cycle needs no gate here, because the valid bit gives the
-  // clear priority and the row then reads as zero until its next write.
-  assign write_enable = pending_valid_q && !pending_cleared_q;
+  kw_state_pending #(
+      .CFG        (CFG),
+      .words_t    (words_t),
+      .frame_t    (frame_t),
+      .commit_t   (commit_t),
+      .pending_t  (pending_t),
+      .row_write_t(row_write_t),
+      .ret_t      (ret_t)
+  ) u_pending (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_i        (frame_i),
+      .commit_i       (commit_q),
+      .push_i         (pending_push),
+      .lookup_index_i (read_index_q),
+      .lookup_o       (pending_lookup),
+      .query_tag_i    (end_tag_q),
+      .query_errored_o(update_errored),
+      .write_o        (ram_write),
+      .retire_o       (retire_o)
+  );
+
+  assign write_enable = ram_write.valid;
 
   // Keep the written row one more cycle for a read sampled at the write edge
   logic                        written_valid_q;
@@ -311,14 +368,14 @@ module kw_state
       written_valid_q <= 1'b0;
       written_index_q <= '0;
     end else begin
-      written_valid_q <= pending_valid_q && !pending_cleared_q;
-      written_index_q <= pending_index_q;
+      written_valid_q <= write_enable;
+      written_index_q <= ram_write.index;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pending_valid_q) begin
-      written_words_q <= pending_words_q;
+    if (write_enable) begin
+      written_words_q <= ram_write.words;
     end
   end
 
@@ -341,7 +398,7 @@ module kw_state
       .COUNT(Entries)
   ) u_write_decode (
       .enable_i(write_enable),
-      .index_i (pending_index_q),
+      .index_i (ram_write.index),
       .select_o(write_select)
   );
 
@@ -370,8 +427,8 @@ module kw_state
       .read_address_i (ram_read_i.index),
       .read_data_o    (ram_row),
       .write_enable_i (write_enable),
-      .write_address_i(pending_index_q),
-      .write_data_i   (pending_words_q)
+      .write_address_i(ram_write.index),
+      .write_data_i   (ram_write.words)
   );
 
   // INST_ACT copy for lookups
@@ -408,10 +465,6 @@ module kw_state
   );
 
   // Sample the read with its valid bit
-  logic                      read_valid_q;
-  logic [InstIndexWidth-1:0] read_index_q;
-  logic                      read_entry_valid_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
@@ -424,14 +477,14 @@ module kw_state
     end
   end
 
-  // Forward the youngest earlier update of the same instrument
+  // Forward the youngest earlier update of the same instrument that may still take effect
   words_t read_words;
 
   always_comb begin
-    if (update_valid_q && update_index_q == read_index_q) begin
+    if (update_valid_q && !update_errored && update_index_q == read_index_q) begin
       read_words = update_words;
-    end else if (pending_valid_q && pending_index_q == read_index_q) begin
-      read_words = pending_words_q;
+    end else if (pending_lookup.valid) begin
+      read_words = pending_lookup.words;
     end else if (written_valid_q && written_index_q == read_index_q) begin
       read_words = written_words_q;
     end else if (read_entry_valid_q) begin
@@ -568,7 +621,7 @@ module kw_state
   // Collect the fields this unit leaves unread
   logic unused_inputs;
 
-  assign unused_inputs = ^{field_i, commit_i, shadow_i, readback_i};
+  assign unused_inputs = ^{field_i, commit_i, shadow_i, readback_i, pending_lookup.index};
 
   // Assertions
   property p_read_belongs_to_slot;
@@ -579,6 +632,22 @@ module kw_state
   assert property (p_read_belongs_to_slot)
   else $error("state read without its slot");
 
+  property p_update_needs_end;
+    @(posedge clk) disable iff (!rst_n) update_valid_q |-> end_valid_q;
+  endproperty
+  a_update_needs_end :
+  assert property (p_update_needs_end)
+  else $error("update without its message end");
+
+  property p_cleared_row_not_written;
+    @(posedge clk) disable iff (!rst_n)
+        commit_q.valid && commit_q.clear_state |->
+        !(write_enable && ram_write.index == commit_q.index);
+  endproperty
+  a_cleared_row_not_written :
+  assert property (p_cleared_row_not_written)
+  else $error("state write after a clear of its instrument");
+
   property p_update_needs_key;
     @(posedge clk) disable iff (!rst_n) update_request |-> slot_i.key_seen;
   endproperty
@@ -588,7 +657,7 @@ module kw_state
 
   property p_clear_beats_write;
     @(posedge clk) disable iff (!rst_n)
-        write_enable && commit_clear && commit_i.index == pending_index_q |=>
+        write_enable && commit_clear && commit_i.index == ram_write.index |=>
         !entry_valid_q[written_index_q];
   endproperty
   a_clear_beats_write :

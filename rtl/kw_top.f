@@ -10,6 +10,7 @@ rtl/kw_msgsplit.sv
 rtl/kw_extract_table.sv
 rtl/kw_extract.sv
 rtl/kw_instcam.sv
+rtl/kw_state_pending.sv
 rtl/kw_state.sv
 rtl/kw_feature_lane.sv
 rtl/kw_feature.sv

@@ -71,6 +71,7 @@ module kw_top
   ctxs_t           context_state;
   acc_t            accept;
   ret_t            retire;
+  ret_t            state_retire;
   regq_t           context_request;
   regd_t           context_response;
   shw_t            shadow_write;
@@ -232,13 +233,16 @@ module kw_top
       .actd_t     (actd_t),
       .shw_t      (shw_t),
       .rbq_t      (rbq_t),
-      .rbd_t      (rbd_t)
+      .rbd_t      (rbd_t),
+      .frame_t    (frame_t),
+      .ret_t      (ret_t)
   ) u_state (
       .clk        (clk),
       .rst_n      (reset_n),
       .slot_i     (slot_instcam),
       .ram_read_i (state_read),
       .field_i    (field_lanes),
+      .frame_i    (frame_status),
       .commit_i   (cam_commit),
       .act_write_i(act_write),
       .act_query_i(act_query),
@@ -247,7 +251,8 @@ module kw_top
       .readback_i (readback_late),
       .readback_o (readback_state),
       .slot_o     (slot_state),
-      .words_o    (state_words)
+      .words_o    (state_words),
+      .retire_o   (state_retire)
   );
 
   kw_feature #(
@@ -411,6 +416,7 @@ module kw_top
       .ctx_o             (context_state),
       .accept_i          (accept),
       .retire_i          (retire),
+      .state_retire_i    (state_retire),
       .count_o           (count_ctx)
   );
 

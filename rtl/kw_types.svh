@@ -22,7 +22,7 @@ typedef struct packed {
   logic [3:0]                type_offset;
 } gcfg_t;
 
-// Frame status, kw_ingress to kw_align
+// Frame status, kw_ingress to kw_align and kw_state
 typedef struct packed {
   logic                              start;
   logic                              finish;
@@ -213,7 +213,7 @@ typedef struct packed {
   logic [kw_pkg::SequenceWidth-1:0] next_sequence;
 } acc_t;
 
-// Retirement, kw_align to kw_ctx
+// Retirement, kw_align (outcome) and kw_state (state update) to kw_ctx
 typedef struct packed {
   logic retire;
   logic context_id;

@@ -68,6 +68,7 @@ module tb_ctx;
   ctxs_t                              context_state;
   acc_t                               accept;
   ret_t                               retire;
+  ret_t                               state_retire;
   commit_t                            cam_commit;
   commit_copies_t                     cam_commit_copies;
   camq_t                              cam_query;
@@ -177,6 +178,7 @@ module tb_ctx;
       .ctx_o             (context_state),
       .accept_i          (accept),
       .retire_i          (retire),
+      .state_retire_i    (state_retire),
       .count_o           (count_ctx)
   );
 
@@ -332,7 +334,8 @@ module tb_ctx;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Message source and sink stand-ins: acceptance reported one cycle later, retirement in order
+  // Message source and sink stand-ins: acceptance reported one cycle later, retirement of the
+  // outcome and of the state update in order, each on its own stream and delay
 
   typedef struct {
     int unsigned number;
@@ -341,12 +344,20 @@ module tb_ctx;
   } message_t;
 
   message_t    in_flight                  [$];
+  message_t    settling                   [$];
   longint      cycle = 0;
   int unsigned next_sequence = 0;
   int unsigned accept_percent = 0;
   bit          accept_at_flip = 1'b0;
   int unsigned retire_delay_min = 4;
   int unsigned retire_delay_max = 12;
+  int unsigned settle_delay_min = 2;
+  int unsigned settle_delay_max = 16;
+  int unsigned old_settles = 0;
+  longint      last_old_outcome_cycle = 0;
+  longint      last_old_settle_cycle = 0;
+  int unsigned swaps_after_outcome = 0;
+  int unsigned swaps_after_settle = 0;
   bit          previous_active = 1'b0;
   int unsigned expected_swap_sequence = 0;
   longint      flip_cycle = 0;
@@ -362,6 +373,8 @@ module tb_ctx;
     if (!reset_n) begin
       accept <= '0;
       retire <= '0;
+      state_retire <= '0;
+      settling.delete();
       next_sequence   = 0;
       previous_active = 1'b0;
       in_flight.delete();
@@ -386,6 +399,8 @@ module tb_ctx;
         message.context_id = context_state.active;
         message.due        = cycle + longint'($urandom_range(retire_delay_max, retire_delay_min));
         in_flight.push_back(message);
+        message.due = cycle + longint'($urandom_range(settle_delay_max, settle_delay_min));
+        settling.push_back(message);
         accept.accept     <= 1'b1;
         accept.context_id <= context_state.active;
         next_sequence = (next_sequence + 1) % (1 << SequenceWidth);
@@ -399,9 +414,23 @@ module tb_ctx;
         retire.retire     <= 1'b1;
         retire.context_id <= in_flight[0].context_id;
         if (in_flight[0].context_id != context_state.active) begin
-          last_old_retire_cycle = cycle;
+          last_old_retire_cycle  = cycle;
+          last_old_outcome_cycle = cycle;
         end
         void'(in_flight.pop_front());
+      end
+
+      // Retire the oldest state update when it is due; it can come before or after the outcome
+      state_retire.retire <= 1'b0;
+      if (settling.size() != 0 && settling[0].due <= cycle) begin
+        state_retire.retire     <= 1'b1;
+        state_retire.context_id <= settling[0].context_id;
+        if (settling[0].context_id != context_state.active) begin
+          last_old_retire_cycle = cycle;
+          last_old_settle_cycle = cycle;
+          old_settles++;
+        end
+        void'(settling.pop_front());
       end
 
       // Check the controller's pulses
@@ -421,7 +450,17 @@ module tb_ctx;
             $fatal(1, "SWAPPED with message %0d of the old context in flight", in_flight[i].number);
           end
         end
+        foreach (settling[i]) begin
+          if (settling[i].context_id != context_state.active) begin
+            $fatal(1, "SWAPPED with the state update of message %0d of the old context open",
+                   settling[i].number);
+          end
+        end
         since = cycle - ((last_old_retire_cycle > flip_cycle) ? last_old_retire_cycle : flip_cycle);
+        if (last_old_retire_cycle > flip_cycle) begin
+          if (last_old_settle_cycle > last_old_outcome_cycle) swaps_after_settle++;
+          else swaps_after_outcome++;
+        end
         if (since > longint'(max_drain_latency)) max_drain_latency = 32'(since);
         if (since > 8) begin
           $fatal(1, "SWAPPED %0d cycles after the last old message", since);
@@ -1520,6 +1559,8 @@ module tb_ctx;
     accept_percent   = 40;
     retire_delay_min = 100;
     retire_delay_max = 300;
+    settle_delay_min = 50;
+    settle_delay_max = 400;
     repeat (400) @(negedge clk);
     write_ok(RegCtxCrcExpect, crc_second);
     write_ok(RegCtxArm, 32'h1);
@@ -1548,6 +1589,8 @@ module tb_ctx;
       accept_percent   = (i % 2 == 0) ? 100 : 60;
       retire_delay_min = 4;
       retire_delay_max = (i < 3) ? 20 : 60;
+      settle_delay_min = 2;
+      settle_delay_max = (i % 2 == 0) ? 10 : 80;
       $display("[%0t] rollback %0d under traffic", $time, i);
       arm(image_crc(!model_active), ARM_OK, 1'b1);
       check_shadow(8);
@@ -1559,6 +1602,8 @@ module tb_ctx;
     accept_at_flip   = 1'b1;
     retire_delay_min = 20;
     retire_delay_max = 30;
+    settle_delay_min = 30;
+    settle_delay_max = 40;
     for (int i = 0; i < 2; i++) begin
       int unsigned accepted_before;
       $display("[%0t] acceptance at the flip edge %0d", $time, i);
@@ -1598,6 +1643,8 @@ module tb_ctx;
     accept_percent   = 50;
     retire_delay_min = 200;
     retire_delay_max = 300;
+    settle_delay_min = 200;
+    settle_delay_max = 300;
     repeat (300) @(negedge clk);
     write_ok(RegCtxCrcExpect, image_crc(!model_active));
     write_ok(RegCtxArm, 32'h1);
@@ -1622,6 +1669,9 @@ module tb_ctx;
     $display(
         "[%0t] swaps %0d, failures %0d, messages %0d, longest drain after the last old message %0d cycles",
         $time, swap_pulses, arm_failed_pulses, messages_accepted, max_drain_latency);
+    $display("[%0t] swaps whose last old retirement was an outcome %0d, a state update %0d", $time,
+             swaps_after_outcome, swaps_after_settle);
+    if (swaps_after_outcome == 0 || swaps_after_settle == 0) $fatal(1, "a retirement stream never ended a drain");
     if (shadow_reads_timed == 0) $fatal(1, "no shadow read was timed");
     $display(
         "[%0t] %0d shadow reads answered %0d cycles after their requests, closest readback %0d cycles after a shadow write",

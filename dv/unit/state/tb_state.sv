@@ -18,6 +18,11 @@ module tb_state;
   localparam int unsigned Groups = InstrumentCopies;
   localparam int unsigned GroupSize = CFG.instrument_group;
   localparam int unsigned CamLatency = 3;
+  localparam int unsigned Tags = 1 << TagWidth;
+  localparam int unsigned FrameMessages = CFG.messages;
+  localparam int unsigned BufferEntries = 2 * CFG.messages;
+  // Edges from a message end to its retirement, beyond the buffer ahead of it
+  localparam int unsigned RetireSlack = 4;
 
   // The model's records are classes local to the testbench, and Verilator reports
   // class members and values passed through class handles as unused.
@@ -36,6 +41,7 @@ module tb_state;
     int unsigned        commits;
     bit                 cleared;
     bit                 finished;
+    bit          [ 3:0] tag;
     int unsigned        instrument;
     bit          [63:0] words        [      Words];
     bit          [21:0] buy;
@@ -43,6 +49,21 @@ module tb_state;
     bit                 desc_used    [Descriptors];
     bit                 desc_present [Descriptors];
     bit          [63:0] desc_value   [Descriptors];
+  endclass
+
+  // Update of a message whose frame has not ended yet
+  class tb_update;
+    int unsigned        instrument;
+    bit          [63:0] words      [Words];
+    bit          [ 3:0] tag;
+    bit                 stale;
+  endclass
+
+  // Message end waiting for its retirement
+  class tb_retire;
+    bit          context_id;
+    bit [3:0]    tag;
+    int unsigned end_edge;
   endclass
 
   // One slot of a message, with what the model saw at its E3 edge
@@ -67,6 +88,7 @@ module tb_state;
   // Everything driven in one cycle, with an optional fault on one key copy and one commit copy
   class tb_cycle;
     tb_slot         slot;
+    frame_t         frame;
     commit_t        commit;
     actw_t          act_write;
     camq_t          cam_query;
@@ -106,6 +128,8 @@ module tb_state;
   rbd_t           readback_data;
   slot_t          state_slot_out;
   words_t         state_words;
+  frame_t         frame_status;
+  ret_t           state_retire;
 
   kw_instcam #(
       .CFG            (CFG),
@@ -141,13 +165,16 @@ module tb_state;
       .actd_t     (actd_t),
       .shw_t      (shw_t),
       .rbq_t      (rbq_t),
-      .rbd_t      (rbd_t)
+      .rbd_t      (rbd_t),
+      .frame_t    (frame_t),
+      .ret_t      (ret_t)
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
       .slot_i     (cam_slot_out),
       .ram_read_i (state_read),
       .field_i    (field_lanes),
+      .frame_i    (frame_status),
       .commit_i   (commit),
       .act_write_i(act_write),
       .act_query_i(act_query),
@@ -156,7 +183,8 @@ module tb_state;
       .readback_i (readback_request),
       .readback_o (readback_data),
       .slot_o     (state_slot_out),
-      .words_o    (state_words)
+      .words_o    (state_words),
+      .retire_o   (state_retire)
   );
 
   // Reference model
@@ -176,6 +204,28 @@ module tb_state;
   tb_slot              slot_at_e4;
   tb_slot              previous_slot;
   tb_cycle             schedule          [         $];
+
+  // Frames: end status by tag (0 open, 1 good, 2 errored), updates waiting for their frame's end
+  // and message ends waiting for their retirement
+  localparam int unsigned FrameOpen = 0;
+  localparam int unsigned FrameGood = 1;
+  localparam int unsigned FrameErrored = 2;
+
+  int unsigned         tag_status        [      Tags];
+  int unsigned         tag_finish_edge   [      Tags];
+  tb_update            pending           [         $];
+  tb_retire            retiring          [         $];
+
+  // Frame stimulus, in schedule indices that move down as the schedule runs
+  bit          [  3:0] next_tag;
+  bit          [  3:0] frame_tag;
+  bit                  frame_open;
+  int unsigned         frame_count;
+  int unsigned         frame_limit;
+  int                  frame_start_index;
+  int                  frame_last_slot;
+  int                  last_finish_index;
+  int unsigned         error_percent;
 
   // Answers the model expects, with their due edge
   bit                  cam_answer_due    [CamLatency];
@@ -198,6 +248,14 @@ module tb_state;
   int unsigned         fault_writes;
   int unsigned         op_applied        [         8];
   int unsigned         checks;
+  int unsigned         good_commits;
+  int unsigned         errored_discards;
+  int unsigned         pending_stales;
+  int unsigned         pending_forwards;
+  int unsigned         late_ends;
+  int unsigned         retirements;
+  int unsigned         full_edges;
+  int unsigned         full_swaps;
   int unsigned         edge_count;
   int unsigned         seed;
 
@@ -238,10 +296,18 @@ module tb_state;
     return copy;
   endfunction
 
-  // Apply a message's rules to the words it read
+  // Apply a message's rules to the words it read. The update waits for its frame's end, takes
+  // effect at once if the frame ended good, and is dropped if it ended with an FCS error.
   function automatic void model_update(tb_message m);
     bit [63:0] updated[Words];
+    tb_retire r;
+    tb_update u;
 
+    r = new;
+    r.context_id = m.context_id;
+    r.tag = m.tag;
+    r.end_edge = edge_count;
+    retiring.push_back(r);
     if (!m.hit || m.stale || m.no_model || m.unknown_type) begin
       if (m.hit && m.stale) begin
         updates_discarded++;
@@ -270,10 +336,65 @@ module tb_state;
       endcase
       if (present || op == 3'd4 || op == 3'd5) op_applied[op]++;
     end
-    model_state[m.instrument] = updated;
     last_write_edge[m.instrument] = edge_count;
     ever_written[m.instrument] = 1'b1;
     updates_written++;
+    if (tag_status[m.tag] != FrameOpen) late_ends++;
+    if (tag_status[m.tag] == FrameGood) begin
+      model_state[m.instrument] = updated;
+      good_commits++;
+    end else if (tag_status[m.tag] == FrameErrored) begin
+      errored_discards++;
+    end else begin
+      u = new;
+      u.instrument = m.instrument;
+      u.words = updated;
+      u.tag = m.tag;
+      u.stale = 1'b0;
+      pending.push_back(u);
+    end
+  endfunction
+
+  // Take a frame's start or end. An end makes the frame's waiting updates take effect in order,
+  // or drops them.
+  function automatic void model_frame(frame_t f);
+    tb_update keep[$];
+
+    if (f.start) begin
+      foreach (pending[k]) begin
+        if (pending[k].tag == f.tag) $fatal(1, "stimulus: tag %0d restarted with updates waiting", f.tag);
+      end
+      tag_status[f.tag] = FrameOpen;
+    end
+    if (!f.finish) return;
+    tag_status[f.tag] = f.fcs_error ? FrameErrored : FrameGood;
+    tag_finish_edge[f.tag] = edge_count;
+    foreach (pending[k]) begin
+      tb_update u;
+
+      u = pending[k];
+      if (u.tag != f.tag) begin
+        keep.push_back(u);
+      end else if (f.fcs_error) begin
+        errored_discards++;
+      end else if (!u.stale) begin
+        model_state[u.instrument] = u.words;
+        good_commits++;
+      end
+    end
+    pending = keep;
+  endfunction
+
+  // Words a lookup sees: the newest waiting update of the instrument, else the state in effect
+  function automatic void model_view(int unsigned index, output bit [63:0] words[Words]);
+    words = model_state[index];
+    for (int k = pending.size() - 1; k >= 0; k--) begin
+      if (pending[k].instrument == index && !pending[k].stale) begin
+        words = pending[k].words;
+        pending_forwards++;
+        return;
+      end
+    end
   endfunction
 
   // Record a commit to the message's instrument after its match
@@ -288,6 +409,9 @@ module tb_state;
     tb_slot s;
 
     s = c.slot;
+
+    // Frame ends come before the commits of the same edge
+    model_frame(c.frame);
 
     // Commits after a match mark the message stale
     if (c.commit.valid) begin
@@ -327,7 +451,7 @@ module tb_state;
           if (ever_written[index] && edge_count - last_write_edge[index] <= 6) begin
             spacing_hits[edge_count-last_write_edge[index]]++;
           end
-          m.words = model_state[index];
+          model_view(index, m.words);
           m.buy   = act_buy[index];
           m.sell  = act_sell[index];
           if (c.commit.valid && 32'(c.commit.index) == index) mark_stale(m, c.commit);
@@ -376,10 +500,16 @@ module tb_state;
       end
     end
 
-    // Apply this edge's table writes
+    // Apply this edge's table writes. A commit discards the waiting updates of its instrument.
     if (c.commit.valid) begin
       commit_t copy;
 
+      foreach (pending[k]) begin
+        if (pending[k].instrument == 32'(c.commit.index) && !pending[k].stale) begin
+          pending[k].stale = 1'b1;
+          pending_stales++;
+        end
+      end
       copy = commit_copy(c);
       cam_key[copy.index] = copy.key;
       cam_valid[copy.index] = copy.key_valid;
@@ -471,6 +601,36 @@ module tb_state;
     end
     if (readback_due) expect_equal("rule readback", 512'(readback_data), 512'(readback_expected));
     else expect_equal("idle readback", 512'(readback_data), '0);
+    check_retire();
+  endfunction
+
+  // Message ends retire in order, after their frame's end, each within the buffer's drain time
+  function automatic void check_retire();
+    if (state_retire.retire) begin
+      tb_retire r;
+
+      if (retiring.size() == 0) $fatal(1, "edge %0d: retirement without a message end", edge_count);
+      r = retiring.pop_front();
+      retirements++;
+      expect_equal("retired context", 512'(state_retire.context_id), 512'(r.context_id));
+      if (tag_status[r.tag] == FrameOpen || tag_finish_edge[r.tag] >= edge_count) begin
+        $fatal(1, "edge %0d: message of tag %0d retired before its frame ended", edge_count, r.tag);
+      end
+      if (edge_count < r.end_edge + 2) begin
+        $fatal(1, "edge %0d: message retired %0d edges after its end", edge_count,
+               edge_count - r.end_edge);
+      end
+    end
+    foreach (retiring[k]) begin
+      tb_retire r;
+      int unsigned due;
+
+      r = retiring[k];
+      if (tag_status[r.tag] == FrameOpen) break;
+      due = r.end_edge > tag_finish_edge[r.tag] ? r.end_edge : tag_finish_edge[r.tag];
+      due += BufferEntries + RetireSlack;
+      if (edge_count > due) $fatal(1, "edge %0d: message of tag %0d not retired by edge %0d", edge_count, r.tag, due);
+    end
   endfunction
 
   // Check the combinational RAM address before the edge
@@ -515,6 +675,7 @@ module tb_state;
     commit = c.commit;
     for (int g = 0; g < int'(Groups); g++) commit_copies[g] = c.commit;
     if (c.commit_fault_copy >= 0) commit_copies[c.commit_fault_copy].key ^= c.commit_fault_flip;
+    frame_status = c.frame;
     act_write = c.act_write;
     cam_query = c.cam_query;
     act_query = c.act_query;
@@ -530,6 +691,10 @@ module tb_state;
     previous_slot = s;
     #1;
     check_outputs();
+    if (32'(u_state.u_pending.count_q) == BufferEntries) begin
+      full_edges++;
+      if (u_state.u_pending.push_i.valid && u_state.u_pending.pop) full_swaps++;
+    end
   endtask
 
   // Lanes without a valid select carry noise
@@ -552,6 +717,7 @@ module tb_state;
 
     c = new;
     c.slot = null;
+    c.frame = '0;
     c.commit = '0;
     c.act_write = '0;
     c.cam_query = '0;
@@ -617,7 +783,7 @@ module tb_state;
     s.first = first;
     s.last = last;
     s.sequence_number = 29'($urandom);
-    s.tag = 4'($urandom);
+    s.tag = m.tag;
     s.request = '0;
     s.has_key = 1'b0;
     s.lanes = random_idle_lanes();
@@ -630,6 +796,8 @@ module tb_state;
                                       bit [63:0] key);
     int first_index;
 
+    if (!frame_open) open_frame(1 + $urandom_range(FrameMessages - 1));
+    m.tag = frame_tag;
     first_index = schedule.size();
     for (int unsigned k = 0; k < slots; k++) begin
       tb_cycle c;
@@ -639,8 +807,54 @@ module tb_state;
       if (int'(k) == key_slot) put_key(c.slot, key);
       schedule.push_back(c);
     end
+    frame_count++;
+    frame_last_slot = schedule.size() - 1;
+    if (frame_count >= frame_limit) close_frame(-1 + $urandom_range(5), $urandom_range(99) < error_percent);
     return first_index;
   endfunction
+
+  // Start a frame of up to limit messages after the end of the previous one
+  function automatic void open_frame(int unsigned limit);
+    tb_cycle c;
+
+    while (int'(schedule.size()) <= last_finish_index) schedule.push_back(idle_cycle());
+    frame_start_index = schedule.size();
+    frame_last_slot = frame_start_index;
+    c = at(frame_start_index);
+    c.frame.start = 1'b1;
+    c.frame.tag = next_tag;
+    frame_tag = next_tag;
+    next_tag++;
+    frame_open = 1'b1;
+    frame_count = 0;
+    frame_limit = limit;
+  endfunction
+
+  // End the open frame a few cycles from its last slot; a frame's last beat can come as early as
+  // one cycle before the last slot reaches kw_instcam
+  function automatic void close_frame(int offset, bit fcs_error);
+    tb_cycle c;
+    int index;
+
+    if (!frame_open) return;
+    index = frame_last_slot + offset;
+    if (index < frame_start_index) index = frame_start_index;
+    if (index < 0) index = 0;
+    c = at(index);
+    c.frame.finish = 1'b1;
+    c.frame.tag = frame_tag;
+    c.frame.fcs_error = fcs_error;
+    last_finish_index = index;
+    frame_open = 1'b0;
+  endfunction
+
+  // Run the next scheduled cycle, keeping the frame indices relative to the schedule
+  task automatic run_next();
+    run_cycle(schedule.pop_front());
+    frame_start_index--;
+    frame_last_slot--;
+    last_finish_index--;
+  endtask
 
   function automatic void push_idle(int unsigned cycles);
     for (int unsigned k = 0; k < cycles; k++) schedule.push_back(idle_cycle());
@@ -683,13 +897,35 @@ module tb_state;
 
   // Run and empty the schedule
   task automatic run_schedule();
-    while (schedule.size() > 0) begin
-      tb_cycle c;
-
-      c = schedule.pop_front();
-      run_cycle(c);
-    end
+    close_frame($urandom_range(3), $urandom_range(99) < error_percent);
+    while (schedule.size() > 0) run_next();
     for (int k = 0; k < 4; k++) run_cycle(idle_cycle());
+  endtask
+
+  // Idle until every message end has retired
+  task automatic drain();
+    for (int k = 0; k < int'(BufferEntries + RetireSlack) && retiring.size() != 0; k++) begin
+      run_cycle(idle_cycle());
+    end
+    if (retiring.size() != 0) $fatal(1, "%0d message ends not retired", retiring.size());
+  endtask
+
+  // Let every waiting update leave, then compare the RAM and valid bits with the model
+  task automatic check_ram();
+    close_frame(0, 1'b0);
+    while (schedule.size() > 0) run_next();
+    for (int k = 0; k < int'(BufferEntries + RetireSlack); k++) run_cycle(idle_cycle());
+    if (pending.size() != 0) $fatal(1, "%0d updates still waiting", pending.size());
+    if (retiring.size() != 0) $fatal(1, "%0d message ends not retired", retiring.size());
+    for (int i = 0; i < int'(Entries); i++) begin
+      for (int w = 0; w < int'(Words); w++) begin
+        bit [63:0] stored;
+
+        stored = u_state.entry_valid_q[i] ? u_state.u_state_ram.memory[i][64*w+:64] : '0;
+        expect_equal($sformatf("RAM word %0d of instrument %0d", w, i), 512'(stored),
+                     512'(model_state[i][w]));
+      end
+    end
   endtask
 
   // Commit a key directly
@@ -721,6 +957,7 @@ module tb_state;
     rst_n = 1'b0;
     cam_slot_in = '0;
     key_in = '0;
+    frame_status = '0;
     commit = '0;
     commit_copies = '0;
     act_write = '0;
@@ -741,11 +978,24 @@ module tb_state;
     cam_answer_due = '{default: 1'b0};
     act_answer_due = '0;
     readback_due = 1'b0;
+    reset_frames();
     #2;
     rst_n = 1'b1;
     #2;
     check_outputs();
   endtask
+
+  // Forget every frame, as the reset does
+  function automatic void reset_frames();
+    tag_status = '{default: FrameOpen};
+    tag_finish_edge = '{default: 0};
+    pending.delete();
+    retiring.delete();
+    frame_open = 1'b0;
+    last_finish_index = -1;
+    frame_start_index = 0;
+    frame_last_slot = 0;
+  endfunction
 
   // Bring up the tables
   task automatic load_tables();
@@ -1012,6 +1262,100 @@ module tb_state;
     if (fault_misses != Groups || fault_writes != Groups) $fatal(1, "a copy group was not flipped");
   endtask
 
+  // Find a cycle from index on that carries no frame start or end
+  function automatic int free_frame_index(int index);
+    while (index < int'(schedule.size()) && (schedule[index].frame.start || schedule[index].frame.finish))
+      index++;
+    return index;
+  endfunction
+
+  // Put a frame start or end on a free cycle from index on; returns the cycle used
+  function automatic int place_frame(int index, bit start, bit [3:0] tag, bit fcs_error);
+    tb_cycle c;
+
+    index = free_frame_index(index);
+    c = at(index);
+    c.frame.start = start;
+    c.frame.finish = !start;
+    c.frame.tag = tag;
+    c.frame.fcs_error = !start && fcs_error;
+    return index;
+  endfunction
+
+  // Two frames of eight single-slot messages wait together while the first frame's end comes late,
+  // up to the edge at which a third frame's first update enters the full buffer as the first
+  // entry leaves
+  task automatic test_full();
+    $display("[tb_state] full: sixteen waiting updates");
+    for (int late = 0; late < 8; late++) begin
+      for (int variant = 0; variant < 5; variant++) begin
+        int a;
+        int x;
+        int b_end;
+        bit [3:0] tag_a;
+        bit [3:0] tag_b;
+        bit [3:0] tag_c;
+        bit third;
+
+        run_schedule();
+        drain();
+        third = variant != 4;
+        tag_a = next_tag;
+        tag_b = next_tag + 1;
+        tag_c = next_tag + 2;
+        next_tag += 3;
+
+        // Frame A, then frame B before A has ended
+        a = schedule.size();
+        void'(place_frame(a, 1'b1, tag_a, 1'b0));
+        void'(place_frame(a + int'(FrameMessages), 1'b1, tag_b, 1'b0));
+        for (int k = 0; k < int'(2 * FrameMessages); k++) begin
+          tb_message m;
+          tb_cycle c;
+
+          m = new_message(1'($urandom), $urandom_range(Types - 1));
+          m.tag = k < int'(FrameMessages) ? tag_a : tag_b;
+          c = at(a + k);
+          c.slot = new_slot(m, 1'b1, 1'b1);
+          put_key(c.slot, key_pool[(k + variant) % 3 == 0 ? 2 : k % 2]);
+        end
+
+        // Frame C starts before B ends, so that its first update can enter the full buffer at the
+        // edge after A's first entry leaves
+        if (third) begin
+          tb_message m;
+          tb_cycle c;
+
+          m = new_message(1'b0, 0);
+          m.tag = tag_c;
+          void'(place_frame(a + int'(2 * FrameMessages) - 1, 1'b1, tag_c, 1'b0));
+          c = at(a + int'(2 * FrameMessages));
+          c.slot = new_slot(m, 1'b1, 1'b1);
+          put_key(c.slot, key_pool[0]);
+        end
+        x = place_frame(a + int'(FrameMessages) + 2 + late, 1'b0, tag_a, variant == 1);
+        if (variant == 2) place_commit(x - 1, make_commit(hot_entry[1], key_pool[1], 1'b1, 1'b0));
+        if (variant == 3) place_commit(x + 1, make_commit(hot_entry[0], key_pool[0], 1'b1, 1'b1));
+        b_end = x + 1 > a + int'(2 * FrameMessages) - 2 ? x + 1 : a + int'(2 * FrameMessages) - 2;
+        b_end = place_frame(b_end + $urandom_range(2), 1'b0, tag_b, variant == 2);
+        last_finish_index = b_end;
+        if (third) begin
+          last_finish_index = place_frame(b_end > a + int'(2 * FrameMessages) ? b_end + 1 :
+                                          a + int'(2 * FrameMessages) + 1, 1'b0, tag_c, 1'b0);
+        end
+
+        // Readers of both instruments once the buffer drains
+        void'(push_message(new_message(1'b0, 0), 1, 0, key_pool[0]));
+        void'(push_message(new_message(1'b0, 0), 1, 0, key_pool[1]));
+        run_schedule();
+      end
+    end
+    check_ram();
+    $display("[tb_state] buffer full at %0d edges, push and leave at once when full %0d times", full_edges,
+             full_swaps);
+    if (full_edges == 0 || full_swaps == 0) $fatal(1, "the full buffer was not reached");
+  endtask
+
   // Random traffic with commits, threshold writes and register reads
   task automatic test_random(int unsigned cycles, bit with_reset);
     int unsigned emitted;
@@ -1070,14 +1414,14 @@ module tb_state;
         end
       end
       emitted += schedule.size();
-      while (schedule.size() > 0) run_cycle(schedule.pop_front());
+      while (schedule.size() > 0) run_next();
       if (with_reset && $urandom_range(199) == 0) begin
         $display("[tb_state] reset in mid-traffic at edge %0d", edge_count);
         apply_reset();
         for (int i = 0; i < int'(HotEntries); i++) begin
           commit_key(hot_entry[i], key_pool[i], 1'b1, 1'b0);
         end
-        while (schedule.size() > 0) run_cycle(schedule.pop_front());
+        while (schedule.size() > 0) run_next();
       end
     end
     run_schedule();
@@ -1102,6 +1446,8 @@ module tb_state;
     cam_slot_in = '0;
     key_in = '0;
     field_lanes = '0;
+    next_tag = '0;
+    error_percent = 20;
     apply_reset();
 
     $display("[tb_state] loading tables");
@@ -1112,15 +1458,30 @@ module tb_state;
     test_spacing();
     test_stale();
     test_act_hold();
+    check_ram();
+    test_full();
     test_random(20000, 1'b0);
+    check_ram();
+    error_percent = 50;
     test_random(20000, 1'b1);
+    error_percent = 20;
     test_cam_query();
     test_copies();
+    check_ram();
 
     $display("[tb_state] readback after traffic");
     read_tables();
 
     $display("[tb_state] updates written %0d, discarded %0d", updates_written, updates_discarded);
+    $display("[tb_state] updates taken at a good frame end %0d, dropped at an errored end %0d", good_commits,
+             errored_discards);
+    $display("[tb_state] waiting updates discarded by a commit %0d, forwarded to a read %0d", pending_stales,
+             pending_forwards);
+    $display("[tb_state] updates formed after their frame ended %0d, retirements %0d", late_ends,
+             retirements);
+    if (good_commits == 0 || errored_discards == 0 || pending_stales == 0 || pending_forwards == 0 ||
+        late_ends == 0)
+      $fatal(1, "a frame end case was not covered");
     for (int op = 0; op < 8; op++) begin
       $display("[tb_state] op %0d applied to %0d words", op, op_applied[op]);
       if (op_applied[op] == 0) $fatal(1, "op %0d never applied", op);

@@ -6,7 +6,8 @@ definition and the frames of a test, and the SystemVerilog testbench reads them,
 random ensembles, traffic shape, live write timing and swap points with constrained randomization,
 loads everything through AXI4-Lite and checks every record, log copy and counter against one
 transaction-level reference model. The model and the tests are written from the interface
-specification. The proof and mutant sections of this plan also name RTL signals and lines.
+specification. The proof and mutant sections of this plan, and the state check of ``fcs_state``,
+also name RTL signals and lines.
 
 Testbench
 ---------
@@ -65,9 +66,9 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
    * - ``kw_monitor``
      - records every ``m_dec`` transfer and every ``m_log`` transfer with its edge
    * - ``kw_model``
-     - frame parsing, filter, delineation, types, field and feature lanes, CAM lookup, state,
-       features, bins, trees, score, action, outcome precedence, errored frames, retracts and
-       counters
+     - frame parsing, filter, delineation, types, field and feature lanes, CAM lookup, state
+       updates held until their frame's last beat, features, bins, trees, score, action, outcome
+       precedence, errored frames, retracts and counters
    * - ``kw_scoreboard``
      - compares records in order, bit for bit and edge for edge, measures L and its spread, and
        checks the log stream against the records and the FIFO depth
@@ -119,7 +120,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 54 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 56 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -340,7 +341,7 @@ Tests
      - flagged pass at the end of the message plus 10
    * - ``retract``
      - FCS errors on frames whose early records left, with drops among them
-     - retract at E + 4, span, ``DROP_FCS``, updates kept
+     - retract at E + 4, span, ``DROP_FCS``, updates of the errored frame discarded
    * - ``fcs_back_to_back``
      - errored frames with no idle beat around them: the last record that leaves by E + 3 swept
        over all eight messages with drops among them, short errored frames and runts right after a
@@ -348,6 +349,31 @@ Tests
        of 4 to 14 beats and runts errored at random, Ethernet padding after the payload so that
        decisions and flagged passes leave before the errored last beat, and truncated errored frames
      - suppression only of the errored frame's own outcomes, retract span at the E + 4 boundary
+   * - ``fcs_state``
+     - three instruments and two types whose update rules are drawn from load, add, subtract,
+       increment and clear, on fields before and after the trigger with small values, and every
+       feature a field minus a state word. Errored frames of one to five messages on one instrument
+       are followed with no idle beat by good ones on the same instrument, two errored frames come
+       back to back, errored frames carry a long last message so that their early records leave
+       and are retracted, short errored frames have every outcome suppressed, and errored frames
+       hold flagged passes, CAM misses and unknown types. When the line is idle, the 8 words of
+       every instrument are read from ``u_state.u_state_ram.memory``, gated by
+       ``u_state.entry_valid_q``, and compared word for word with the model, ahead of the records.
+       The test fails unless the model has an add and an increment rule, some update of an errored
+       frame would have changed the state, and some errored frame had a record retracted and an
+       outcome suppressed
+     - held update applied at a good last beat, dropped at an errored one, read by a later
+       message of its frame
+   * - ``fcs_state_cam``
+     - the feed of ``fcs_state``. Short messages of one instrument are followed in their frame by a
+       640-byte message of another, during which the instrument's entry is committed again with
+       its own key, with and without ``CLEAR_STATE``, after the short messages have ended. Variants
+       have two short messages before the commit, a short message of the instrument after it, or
+       the commit on the other instrument, in good and errored frames, and short messages of the
+       instrument follow. The state check of ``fcs_state`` closes the test, which fails unless a
+       commit after a message's last beat discarded its update
+     - held update dropped for a commit before its frame's last beat, with and without a later
+       message of the frame reading it
    * - ``accept_boundary``
      - a flip calibrated with one-beat messages, then a message whose first bytes arrive one beat
        before the flip and whose 16th byte arrives at it
@@ -614,6 +640,11 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
    * - ``cg_cam_rewrite``
      - state update kept, or discarded by a commit of the instrument while the message was in flight
      - model, each state update
+   * - ``cg_held_update``
+     - the held updates of an instrument at their frame's last beat: applied, dropped for an FCS
+       error or dropped for a CAM commit, crossed with whether a later message of the frame read
+       them, and a drop for a commit that came after the message's last beat
+     - model, each instrument updated by a frame
    * - ``cg_commit``
      - ``INST_CAM`` commit with and without ``CLEAR_STATE``
      - model, each commit applied

@@ -1533,6 +1533,135 @@ def gen_fcs_back_to_back(rng):
     return feed, stim
 
 
+def state_feed(rng, n_insts=3):
+    """Two types whose fields before and after the trigger drive every update op."""
+    feed = Feed()
+    feed.framing = Framing(hdr_len=rng.randrange(0, 8), type_offset=2)
+    feed.filters = default_filters()
+    # Key 0, fields 1 and 2 and the trigger 4 fit one beat of four lanes; fields 3 and 5 end after it
+    feed.types[2] = Layout(0x21, 0, 4, {0: Desc(4, 2), 1: Desc(6, 2, 0, 1), 2: Desc(8, 4, 1, 0),
+                                        4: Desc(12, 4), 3: Desc(16, 4, 0, 1), 5: Desc(20, 8)})
+    feed.types[9] = Layout(0x32, 0, 4, {0: Desc(4, 2), 1: Desc(6, 2), 2: Desc(8, 4, 0, 1),
+                                        3: Desc(16, 4, 1, 1), 4: Desc(20, 2), 5: Desc(24, 8, 0, 1)})
+    for i in rng.sample(range(256), n_insts):
+        feed.insts[i] = rng.randrange(1 << 16)
+    feed.options["state_features"] = 100
+    feed.options["spread_pool"] = 1
+    feed.options["update_ops"] = "0x3e"
+    feed.options["update_descs"] = "0x002e"
+    feed.options["idle_max"] = 2
+    return feed
+
+
+def state_message(prof, index, kind="decision", length=None):
+    """A message of instrument index with small field values, so that state words stay in range."""
+    rng = prof.rng
+    t = rng.choice(sorted(prof.feed.types))
+    lay = prof.feed.types[t]
+    if kind == "flagged":
+        t = 9
+        lay = prof.feed.types[t]
+        length = rng.randrange(MIN_MSG, lay.trigger_end + 1)
+    elif length is None:
+        length = rng.choice([MIN_MSG, lay.trigger_end + 1, 28, rng.randrange(16, 48)])
+        length = max(length, lay.trigger_end + 1)
+    values = {d: rng.randrange(-2000, 2000) & ((1 << (8 * ds.length)) - 1) for d, ds in lay.descs.items()}
+    key = prof.feed.insts[index]
+    code = unused_code(prof.feed) if kind == "unknown" else None
+    if kind == "miss":
+        key = prof.key_for(lay, miss=True)
+    prof.stim.messages += 1
+    return build_message(rng, prof.feed, prof.framing, lay, length, key, code=code, values=values)
+
+
+def gen_fcs_state(rng):
+    feed = state_feed(rng)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    insts = sorted(feed.insts)
+
+    def some(index, count):
+        return [state_message(prof, index) for _ in range(count)]
+
+    def send(msgs, fcs=0, gap=0):
+        return prof.frame(prof.datagram(msgs), gap=gap, fcs=fcs, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+
+    for _ in range(70):
+        a = rng.choice(insts)
+        b = rng.choice([i for i in insts if i != a])
+        pick = rng.randrange(6)
+        if pick == 0:
+            # Errored frame, then a good one on the same instrument with no idle beat between
+            send(some(a, rng.randrange(1, 5)), fcs=1)
+            send(some(a, rng.randrange(1, 4)))
+        elif pick == 1:
+            # Records leave before the error and are retracted; later messages read the frame's updates
+            tail = state_message(prof, rng.choice([a, b]), length=rng.choice([120, 200, 300]))
+            send(some(a, rng.randrange(2, 6)) + [tail], fcs=1)
+            send(some(a, rng.randrange(1, 4)))
+        elif pick == 2:
+            # Every outcome suppressed: the last beat follows the triggers closely
+            send(some(a, rng.randrange(1, 4)), fcs=1)
+            send(some(a, 1) + some(b, 1))
+        elif pick == 3:
+            # Errored frames back to back, then good ones, all on one instrument
+            send(some(a, rng.randrange(1, 4)), fcs=1)
+            send(some(a, rng.randrange(1, 4)), fcs=1)
+            send(some(a, rng.randrange(1, 3)))
+            send(some(a, rng.randrange(1, 3)))
+        elif pick == 4:
+            # Flagged passes and drops inside an errored frame
+            msgs = some(a, 1) + [state_message(prof, a, kind="flagged"),
+                                 state_message(prof, a, kind=rng.choice(["miss", "unknown"])),
+                                 state_message(prof, a, kind="flagged")]
+            tail = state_message(prof, a, length=rng.choice([40, 200]))
+            send(msgs + [tail], fcs=1)
+            send(some(a, 2))
+        else:
+            # Good frame, errored frame, good frame, mixing two instruments
+            send(some(a, 2) + some(b, 2))
+            send(some(b, 1) + some(a, 3), fcs=1)
+            send(some(a, 1) + some(b, 1), gap=rng.randrange(0, 3))
+    return feed, stim
+
+
+def gen_fcs_state_cam(rng):
+    feed = state_feed(rng)
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    insts = sorted(feed.insts)
+    start = payload_offset() + feed.framing.hdr_len
+    for n in range(32):
+        a = insts[n % len(insts)]
+        b = insts[(n + 1) % len(insts)]
+        variant = (n // 2) % 4
+        fcs = (n // 8) % 2
+        clear = n % 2
+        # Short messages of instrument a, a long one of another instrument during which the commit
+        # lands, and in variant 3 a message of a after the commit
+        first = [state_message(prof, a)]
+        if variant == 2:
+            first.append(state_message(prof, a))
+        filler = state_message(prof, b, length=640)
+        last = [state_message(prof, a)] if variant == 3 else []
+        offset = start + sum(len(m) for m in first)
+        key_beat = (offset + 5) // BEAT
+        # Issued 8 beats after the filler's key or later, the commit is seen by no lookup before it
+        # and lands long before the filler ends
+        window = "%d %d" % (key_beat + 8, key_beat + 10)
+        if variant == 1:
+            # A commit to another instrument must not discard the update of a
+            action = "cam %s %d 0x%016x 1 %d" % (window, b, feed.insts[b], clear)
+        else:
+            action = "cam %s %d 0x%016x 1 %d" % (window, a, feed.insts[a], clear)
+        prof.frame(prof.datagram(first + [filler] + last), gap=8, fcs=fcs, actions=[action],
+                   dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+        # Messages of a after the commit has settled read its state
+        follow = [state_message(prof, a) for _ in range(rng.randrange(1, 4))]
+        prof.frame(prof.datagram(follow), gap=40, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+    return feed, stim
+
+
 TESTS = {
     "smoke": gen_smoke,
     # The model self-check reads no stimulus, but the runner always generates one
@@ -1580,6 +1709,8 @@ TESTS = {
     "swap_under_load": gen_swap_under_load,
     "frame_limits": gen_frame_limits,
     "fcs_back_to_back": gen_fcs_back_to_back,
+    "fcs_state": gen_fcs_state,
+    "fcs_state_cam": gen_fcs_state_cam,
     "swap_drain": gen_swap_drain,
     "live_edges": gen_live_edges,
     "config_ordering": gen_registers,

@@ -39,6 +39,9 @@ package kw_cover_pkg;
     int record_kind;
     int record_action;
     int record_context;
+    int held_end;
+    bit held_read;
+    bit held_late;
 
     // Run history
     int last_frame;
@@ -151,6 +154,22 @@ package kw_cover_pkg;
       }
     endgroup
 
+    // Held updates of one instrument at their frame's last beat: applied, dropped for an FCS error,
+    // or dropped for a CAM commit, and whether a later message of the frame read them
+    covergroup cg_held_update;
+      cp_end: coverpoint held_end {
+        bins committed = {0};
+        bins discarded_fcs = {1};
+        bins discarded_commit = {2};
+      }
+      cp_read: coverpoint held_read {
+        bins unread = {0};
+        bins read_in_frame = {1};
+      }
+      x_end_read: cross cp_end, cp_read;
+      cp_late: coverpoint held_late {bins commit_after_message_end = {1};}
+    endgroup
+
     covergroup cg_commit;
       cp_clear: coverpoint clear_state {
         bins keep_state = {0};
@@ -218,6 +237,7 @@ package kw_cover_pkg;
       cg_default_direction = new();
       cg_cam_rewrite = new();
       cg_commit = new();
+      cg_held_update = new();
       cg_retract = new();
       cg_log = new();
       cg_arm = new();
@@ -342,6 +362,16 @@ package kw_cover_pkg;
       c.cg_same_instrument.sample();
     end
     if (!discarded) c.update_end[instrument] = end_edge;
+  endfunction
+
+  // Held updates of one instrument when their frame ends, good or errored
+  function automatic void cover_held_update(bit good, bit discarded, bit read, bit late);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.held_end = discarded ? 2 : good ? 0 : 1;
+    c.held_read = read;
+    c.held_late = late;
+    c.cg_held_update.sample();
   endfunction
 
   function automatic void cover_commit(bit clear);

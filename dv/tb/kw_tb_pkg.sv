@@ -534,6 +534,7 @@ package kw_tb_pkg;
     longint accept_edge;
     longint first_edge;
     longint end_edge;
+    longint frame_edge;
     int unsigned frame_number;
 
     // Counter of the outcome of an accepted message, before any FCS suppression
@@ -543,6 +544,14 @@ package kw_tb_pkg;
     int raw_score;
     int buy;
     int sell;
+  endclass
+
+  // State words of one instrument as the frame in progress leaves them, before its last beat
+  class kw_held_update;
+    bit [63:0] words[StateWords];
+    bit discard;
+    bit read;
+    bit late;
   endclass
 
   // Transaction-level reference model
@@ -575,6 +584,16 @@ package kw_tb_pkg;
     // Discarded state updates that would have changed a word
     int unsigned lost_updates;
 
+    // Updates of the frame in progress by instrument, applied only at a good last beat
+    kw_held_update held[int unsigned];
+    longint frame_end;
+
+    // Held updates at good and errored last beats, and errored ones that would have changed a word
+    int unsigned held_committed;
+    int unsigned held_discarded;
+    int unsigned fcs_lost_updates;
+    int unsigned late_discards;
+
     function new();
       reset();
     endfunction
@@ -583,6 +602,7 @@ package kw_tb_pkg;
     function void reset();
       foreach (cam_valid[i]) cam_valid[i] = 0;
       foreach (state[i, w]) state[i][w] = 0;
+      held.delete();
       foreach (count[n]) count[n] = 0;
       seq = 0;
       write_ptr = 0;
@@ -612,6 +632,13 @@ package kw_tb_pkg;
         cam_key[wr.index] = wr.key;
         cam_valid[wr.index] = wr.valid;
         if (wr.clear) for (int w = 0; w < StateWords; w++) state[wr.index][w] = 0;
+        // Drop the frame's held words of the entry, which this commit has already discarded
+        if (held.exists(wr.index)) begin
+          if (!held[wr.index].discard)
+            error($sformatf("model: CAM commit to %0d (w %0d, b %0d) meets a held update that it does not discard",
+                            wr.index, wr.w_edge, wr.b_edge));
+          held.delete(wr.index);
+        end
         cover_commit(wr.clear);
       end else begin
         act_buy[wr.index] = wr.buy;
@@ -663,18 +690,55 @@ package kw_tb_pkg;
       return hit;
     endfunction
 
-    // True when a commit to the instrument lands between lookup and update
-    function bit update_discarded(int unsigned inst, longint k, longint e);
+    // True when a commit to the instrument has w >= k + 8 and b + 8 <= limit
+    function bit commit_between(int unsigned inst, longint k, longint limit);
+      for (int j = write_ptr; j < writes.size() && writes[j].w_edge < limit + 8; j++)
+        if (writes[j].is_cam && writes[j].index == inst && writes[j].w_edge >= k + 8 && writes[j].b_edge + 8 <= limit)
+          return 1;
+      return 0;
+    endfunction
+
+    // True when a commit to the instrument lands between lookup and the frame's last beat f
+    function bit update_discarded(int unsigned inst, longint k, longint f);
       bit discard = 0;
-      for (int j = write_ptr; j < writes.size() && writes[j].w_edge < e + 8; j++) begin
+      for (int j = write_ptr; j < writes.size() && writes[j].w_edge < f + 8; j++) begin
         kw_live_write wr = writes[j];
         if (!wr.is_cam || wr.index != inst) continue;
-        if (wr.w_edge >= k + 8 && wr.b_edge + 8 <= e) discard = 1;
+        if (wr.w_edge >= k + 8 && wr.b_edge + 8 <= f) discard = 1;
         else if (wr.w_edge >= k + 8)
           error($sformatf("stimulus: CAM commit to %0d (w %0d, b %0d) inside the free window of an update at %0d",
-                          inst, wr.w_edge, wr.b_edge, e));
+                          inst, wr.w_edge, wr.b_edge, f));
       end
       return discard;
+    endfunction
+
+    // Words of an instrument as a lookup sees them: the frame's own held update, else the state
+    function void read_state(int unsigned inst, output bit [63:0] words[StateWords]);
+      if (held.exists(inst)) begin
+        words = held[inst].words;
+        held[inst].read = 1;
+      end else words = state[inst];
+    endfunction
+
+    // Apply the frame's held updates at a good last beat, drop them all at an errored one
+    function void end_frame(bit good);
+      foreach (held[i]) begin
+        kw_held_update h = held[i];
+        cover_held_update(good, h.discard, h.read, h.late);
+        if (h.discard && h.late) late_discards++;
+        if (h.discard) continue;
+        if (good) begin
+          state[i] = h.words;
+          held_committed++;
+        end else begin
+          held_discarded++;
+          foreach (h.words[w]) if (h.words[w] != state[i][w]) begin
+            fcs_lost_updates++;
+            break;
+          end
+        end
+      end
+      held.delete();
     endfunction
 
     // Byte of a frame as an unsigned number
@@ -713,6 +777,7 @@ package kw_tb_pkg;
       b = new[flen];
       for (int i = 0; i < flen; i++) b[i] = fr.data.bytes[i];
       e_edge = fr.beat_edge[fr.beats_sent-1];
+      frame_end = e_edge;
       fcs = fr.data.fcs && fr.beats_sent == fr.beats();
       count[CNT_RX_FRAMES]++;
       if (fcs) count[CNT_RX_FCS_ERRORS]++;
@@ -803,6 +868,9 @@ package kw_tb_pkg;
         cursor += m;
       end
 
+      // A frame cut by a reset has no last beat, so its updates never take effect
+      end_frame(!fcs && fr.beats_sent == fr.beats());
+
       // Errored frame: suppress late outcomes and retract the early records
       if (fcs) begin
         kw_expect early[$];
@@ -857,6 +925,7 @@ package kw_tb_pkg;
       acc.accept_edge = accept_edge;
       acc.first_edge = fr.beat_edge[base / BeatBytes];
       acc.end_edge = end_edge;
+      acc.frame_edge = fr.beat_edge[fr.beats_sent-1];
       acc.rec[63:35] = 29'(s);
       accepted.push_back(acc);
       sp = context_for(s);
@@ -928,6 +997,7 @@ package kw_tb_pkg;
       int score;
       int raw_score;
       bit discard;
+      bit [63:0] words[StateWords];
       kw_expect r;
 
       // Field lanes
@@ -999,12 +1069,13 @@ package kw_tb_pkg;
       end
 
       // Features, bins and trees
+      read_state(inst, words);
       for (int f = 0; f < Features; f++) begin
         bit signed [66:0] x;
         bit signed [66:0] sv;
         if (!feat_present[f]) continue;
         x = {{2{value[c.feat_desc[f]][64]}}, value[c.feat_desc[f]]};
-        sv = c.feat_state[f] ? {{3{state[inst][c.feat_word[f]][63]}}, state[inst][c.feat_word[f]]} : '0;
+        sv = c.feat_state[f] ? {{3{words[c.feat_word[f]][63]}}, words[c.feat_word[f]]} : '0;
         x = x - sv - 67'(signed'(c.feat_offset[f]));
         x = x >>> c.feat_shift[f];
         if (x > 67'sd32767) feat_value[f] = 32767;
@@ -1030,31 +1101,44 @@ package kw_tb_pkg;
       if (score > (1 << 21) - 1) score = (1 << 21) - 1;
       if (score < -(1 << 21)) score = -(1 << 21);
 
-      // State update at message end
-      discard = update_discarded(inst, k_edge, end_edge);
+      // State update at message end, held until the frame's last beat
+      discard = update_discarded(inst, k_edge, frame_end);
       cover_update(inst, k_edge, end_edge, discard);
       begin
         bit [63:0] next[StateWords];
+        bit changed = 0;
+        kw_held_update h;
         for (int w = 0; w < StateWords; w++) begin
           int unsigned op = c.upd_op[t][w];
           int unsigned d = c.upd_desc[t][w];
           bit [63:0] v = value[d][63:0];
-          next[w] = state[inst][w];
+          next[w] = words[w];
           case (op)
             1: if (delivered[d]) next[w] = v;
-            2: if (delivered[d]) next[w] = state[inst][w] + v;
-            3: if (delivered[d]) next[w] = state[inst][w] - v;
-            4: next[w] = state[inst][w] + 1;
+            2: if (delivered[d]) next[w] = words[w] + v;
+            3: if (delivered[d]) next[w] = words[w] - v;
+            4: next[w] = words[w] + 1;
             5: next[w] = 0;
             default: ;
           endcase
+          if (next[w] != words[w]) changed = 1;
         end
-        if (discard) begin
-          bit changed = 0;
-          for (int w = 0; w < StateWords; w++) if (next[w] != state[inst][w]) changed = 1;
-          if (changed) lost_updates++;
+        if (discard && changed) lost_updates++;
+
+        // Keep the newest words for later messages of the frame. The held updates of one entry
+        // since its last commit are either all kept or all discarded.
+        if (held.exists(inst)) begin
+          h = held[inst];
+          if (h.discard != discard)
+            error($sformatf("model: seq %0d on instrument %0d, discard %0d after a held update with discard %0d",
+                            s, inst, discard, h.discard));
+        end else begin
+          h = new();
+          held[inst] = h;
         end
-        if (!discard) for (int w = 0; w < StateWords; w++) state[inst][w] = next[w];
+        h.words = next;
+        h.discard = discard;
+        h.late = discard && !commit_between(inst, k_edge, end_edge);
       end
 
       // Record

@@ -1499,6 +1499,8 @@ module tb_top;
       "swap_drain",
       "live_edges",
       "config_ordering",
+      "fcs_state",
+      "fcs_state_cam",
       "score_limits": return 1;
       default: return 0;
     endcase
@@ -1684,5 +1686,7 @@ module tb_top;
       finish_test();
     end
   end
+
+`include "tb_state_tests.svh"
 
 endmodule

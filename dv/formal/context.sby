@@ -18,7 +18,7 @@ hierarchy -top kw_top
 proc
 flatten
 delete -port kw_top/o:*
-cutpoint w:accept w:retire w:context_request w:global_config w:readback_extract w:readback_state w:readback_feature w:readback_binner w:readback_node w:readback_tree
+cutpoint w:accept w:retire w:state_retire w:context_request w:global_config w:readback_extract w:readback_state w:readback_feature w:readback_binner w:readback_node w:readback_tree
 opt_clean
 prep -top kw_top
 

@@ -906,27 +906,27 @@
       if (in_flight > most_in_flight) most_in_flight = in_flight;
       last = by_seq[ds.seq-1];
 
-      // SWAPPED is set after the last beat of the last old message and at most 16 cycles after it
-      // or after the flip, whichever is later. irq is sampled one edge after the status bit is set,
-      // and one more edge is allowed for a registered irq.
-      limit = (last.end_edge > ds.flip_high ? last.end_edge : ds.flip_high) + 16 + 2;
-      if (ds.swapped < last.end_edge + 2)
-        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, before the last beat of seq %0d at %0d", ds.seq,
-                              ds.swapped, ds.seq - 1, last.end_edge));
+      // SWAPPED is set after the last beat of the frame of the last old message and at most 16
+      // cycles after it or after the flip, whichever is later. irq is sampled one edge after the
+      // status bit is set, and one more edge is allowed for a registered irq.
+      limit = (last.frame_edge > ds.flip_high ? last.frame_edge : ds.flip_high) + 16 + 2;
+      if (ds.swapped < last.frame_edge + 2)
+        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, before the last beat of the frame of seq %0d at %0d", ds.seq,
+                              ds.swapped, ds.seq - 1, last.frame_edge));
       if (ds.swapped > limit)
-        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, last beat of seq %0d at %0d, flip by %0d", ds.seq,
-                              ds.swapped, ds.seq - 1, last.end_edge, ds.flip_high));
+        board.error($sformatf("swap at seq %0d: SWAPPED at edge %0d, last beat of the frame of seq %0d at %0d, flip by %0d", ds.seq,
+                              ds.swapped, ds.seq - 1, last.frame_edge, ds.flip_high));
       if (last.end_edge >= ds.flip_low) last_reason[last.reason]++;
-      if (last.end_edge >= ds.flip_high) begin
+      if (last.frame_edge >= ds.flip_high) begin
         measured++;
-        if (ds.swapped - last.end_edge < gap_low) gap_low = ds.swapped - last.end_edge;
-        if (ds.swapped - last.end_edge > gap_high) gap_high = ds.swapped - last.end_edge;
+        if (ds.swapped - last.frame_edge < gap_low) gap_low = ds.swapped - last.frame_edge;
+        if (ds.swapped - last.frame_edge > gap_high) gap_high = ds.swapped - last.frame_edge;
       end
     end
     if (measured == 0)
       $display("[tb] %0d swaps, none with the last old message ending after the flip", drain_swaps.size());
     else
-      $display("[tb] %0d swaps, %0d with the last old message ending after the flip, SWAPPED %0d to %0d edges after its last beat",
+      $display("[tb] %0d swaps, %0d with the last old message ending after the flip, SWAPPED %0d to %0d edges after its frame's last beat",
                drain_swaps.size(), measured, gap_low, gap_high);
     $display("[tb] at most %0d old messages in flight at a flip", most_in_flight);
     foreach (reasons[i]) begin

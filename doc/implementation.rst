@@ -75,11 +75,12 @@ simulations. ``make synth-unit UNIT=kw_front`` was not run on this RTL.
      - -127.2
      - the ``ram_read_o`` side of the CAM to state RAM crossing, see below
    * - ``kw_state``
-     - 38,610
-     - 4,848
-     - 10,555
+     - 88,444
+     - 12,859
+     - 17,223
      - +181.5
-     - 20 RAM tiles
+     - 20 RAM tiles and the 16-entry pending-write buffer (this row is from the pending-write RTL;
+       the other rows are from the earlier RTL, which left them unchanged)
    * - ``kw_feature``
      - 167,542
      - 20,896
@@ -156,13 +157,14 @@ same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units)
        see above)
    * - E4
      - +1,325.0
-     - ``kw_feature``, field minus offset (``kw_state`` +1,333.7)
+     - ``kw_feature``, field minus offset (``kw_state`` +1,324.9 with the forwarding from the
+       pending-write buffer)
    * - E5
      - +890.7
      - ``kw_feature``, feature values. The ``kw_binner`` comparator lane selects have +1,606.0
    * - E6
      - +561.3
-     - ``kw_binner``, the per-tree copies of the bins
+     - ``kw_binner``, the per-tree copies of the bins (``kw_state`` pending-write buffer +1,806.9)
    * - E7
      - +503.3
      - ``kw_node`` side of the node to tree crossing (``dirs_t``, 1,780 ps). The ``kw_tree`` side

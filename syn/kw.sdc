@@ -150,7 +150,7 @@ kw_load * {s_axil_rvalid s_axil_rdata* s_axil_rresp* irq} 0.5
 kw_load kw_ingress gcfg_o* 6.5        ;# gcfg_i of kw_msgsplit (4.3) and kw_extract (2.2)
 kw_load kw_ingress beat_o* 4.0        ;# beat_i of kw_msgsplit
 kw_load kw_ingress beat_end_o* 4.4    ;# beat_end_i of kw_msgsplit
-kw_load kw_ingress frame_o* 3.6       ;# frame_i of kw_align
+kw_load kw_ingress frame_o* 11.6      ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated from its 16 tag compares, not measured)
 kw_load kw_ingress count_o* 2.9       ;# count_ingress_i of kw_csr
 
 # kw_msgsplit
@@ -176,6 +176,7 @@ kw_load kw_state words_o* 16.5        ;# words_i of kw_feature
 kw_load kw_state slot_o* 0.5          ;# slot_i of kw_feature
 kw_load kw_state act_data_o* 1.9      ;# act_data_i of kw_csr
 kw_load kw_state readback_o* 1.0      ;# readback_state_i of kw_ctx
+kw_load kw_state retire_o* 3.5        ;# state_retire_i of kw_ctx, as retire_i from kw_align
 
 # kw_feature
 kw_load kw_feature lane_o* 4.3        ;# lane_i of one comparator group of kw_binner
@@ -227,7 +228,7 @@ kw_load kw_csr act_write_o* 20.0      ;# act_write_i of kw_state, with the write
 kw_load kw_csr act_query_o* 10.0      ;# act_query_i of kw_state, with the read pins of 2 RAM tiles
 
 # kw_front, the three front-end units synthesized together, whose ports are nets of kw_top
-kw_load kw_front frame_status* 3.6    ;# frame_i of kw_align
+kw_load kw_front frame_status* 11.6   ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated as above)
 kw_load kw_front accept* 1.8          ;# accept_i of kw_ctx
 kw_load kw_front slot_extract* 11.6   ;# slot_i of kw_instcam, slot_early_i of kw_feature
 kw_load kw_front key_request* 4.2     ;# key_i of one group of CAM entries

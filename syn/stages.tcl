@@ -65,7 +65,7 @@ set kw_stage_map [subst -nocommands -nobackslashes {
                update_carry_q*} {slot_o* words_o*}
   E5 kw_feature {*_e5* slot_o*} {}
   E5 kw_binner {$kw_binner_lane_selects map_present_q* g_feature*.lane*} {}
-  E6 kw_state {pending_valid_q* pending_cleared_q* pending_index_q* pending_words_q*} {}
+  E6 kw_state {u_pending.*_q*} {}
   E6 kw_feature {} {lane_o* lane_context_o* slot_o*}
   E6 kw_binner {bin_present_q* g_feature*.bin* slot_o* tree_slot_q*|tree_slot_o*} {}
   E7 kw_state {written_valid_q* written_index_q* written_words_q* u_state_ram.*/wdata_in*

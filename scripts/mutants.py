@@ -29,6 +29,7 @@ UNIT_FILES = {
     "kw_extract_table.sv": "random",
     "kw_instcam.sv": "cam_rewrite",
     "kw_state.sv": "same_instrument",
+    "kw_state_pending.sv": "fcs_state",
     "kw_feature.sv": "saturation",
     "kw_feature_lane.sv": "saturation",
     "kw_binner.sv": "random",
@@ -164,13 +165,20 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
+    files = unit_files()
+    if args.files:
+        unknown = sorted(set(args.files) - {path.name for path in files})
+        if unknown:
+            say(f"draw: FAILED, not unit files of {FILE_LIST}: {', '.join(unknown)}")
+            return 1
+        files = [path for path in files if path.name in args.files]
     control, datapath = [], []
-    for path in unit_files():
+    for path in files:
         for number, text, sites in candidates(path):
             if (str(path), text.strip()) in taken:
                 continue
             (control if CONTROL.search(text.split("//", 1)[0]) else datapath).append((path, number, text, sites))
-    say(f"draw: {len(control)} control and {len(datapath)} datapath lines in {len(unit_files())} files")
+    say(f"draw: {len(control)} control and {len(datapath)} datapath lines in {len(files)} files")
     picker = random.Random(args.seed)
     half = args.count // 2
     chosen = [("control", item) for item in shuffled(control, args.seed)[:args.count - half]]
@@ -715,6 +723,7 @@ def main():
     drawing = sub.add_parser("draw", help="add rows to the table")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, default=1)
+    drawing.add_argument("--files", nargs="+", metavar="FILE", help="draw only from these unit files")
     running = sub.add_parser("run", help="apply each row to a copy and run its test")
     running.add_argument("--build-dir", default="build/mutants")
     running.add_argument("--build", default="KW_CFG_SMALL")

@@ -1148,6 +1148,8 @@ names a valid, state, handshake, count or flag signal counts as control, and eve
 datapath. Half of the new rows come from each kind. The lines are ordered with ``shuf``, fed a
 random source made from the seed, so a draw can be repeated, and each line's operator is picked
 from the list below with the same seed. A line that the table already holds is never drawn again.
+``--files`` limits a draw to the named unit files, for example
+``--files kw_state_pending.sv kw_state.sv``.
 
 .. list-table:: Operators
    :header-rows: 1
@@ -1176,6 +1178,9 @@ table is committed, when another test plainly exercises the line better. The tab
 before any run. A row leaves it only if it does not build or its line is gone, and a later draw
 only adds rows. Rows 1 to 30 were drawn with seed 1 and rows 31 to 33 with seed 2. Rows 7, 13, 25
 and 29 were moved to ``registers`` and ``lane_alignment`` before the commit.
+Rows 35 to 38 were drawn from ``kw_state.sv`` and ``kw_state_pending.sv`` alone with
+``--count 4 --seed 3``. Rows 35 and 38 were moved from ``same_instrument`` to ``fcs_state``, which
+compares the state RAM with the model, before the commit.
 
 Rows 13, 19 and 31 survived their first tests. Each of those tests was then strengthened to reach
 its row's fault. Row 19 still names its first test, and rows 13 and 31 name the new tests below.
@@ -1386,6 +1391,16 @@ differs from the model (sequence 6 for row 13 and sequence 19 for row 31) and pa
 unmodified copy. Seeds 2 to 4 of both tests with ``+NO_RTL_ASSERT`` in the guarded build also
 killed both rows and passed with ``+MUTANT=0``. The guarded run of every row has not been repeated
 with the two new tests.
+
+Rows 35 to 38 ran on their own copies in
+``make mutants MUTANT='35 36 37 38' BUILD_DIR=build NPROC=3 MUTANT_JOBS=1`` (base build 258 s,
+mutant builds 40 s to 323 s, tests 11 s each, 1,135 s in all) and in a guarded build of the four
+rows (``scripts/mutants.py guarded --jobs 3 35 36 37 38``, built in 183 s). All four were killed in
+both. Rows 35, 36 and 38 leave the state of 3 instruments different from the model. Row 37 makes
+the forwarding of ``kw_state_pending`` pick two entries, which its ``a_one_forward`` assertion
+stops. With ``+NO_RTL_ASSERT`` the guarded ``fcs_state`` passed on row 37, so this test shows the
+fault only through that assertion. The ``kw_state`` unit testbench built from row 37's copy with
+``a_one_forward`` removed fails in its back-to-back test on the forwarded words.
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` with the line numbers held there, which the
 script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``kw_binner.sv:90``,
@@ -1610,6 +1625,34 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - ``sub-to-add``
      - ``random``
      - not run
+     - killed
+   * - 35
+     - ``kw_state.sv:504``
+     - control
+     - ``and-to-or``
+     - ``fcs_state``
+     - killed
+     - killed
+   * - 36
+     - ``kw_state_pending.sv:138``
+     - control
+     - ``and-to-or``
+     - ``fcs_state``
+     - killed
+     - killed
+   * - 37
+     - ``kw_state_pending.sv:247``
+     - datapath
+     - ``or-to-and``
+     - ``fcs_state``
+     - killed
+     - killed
+   * - 38
+     - ``kw_state.sv:193``
+     - datapath
+     - ``drop-not``
+     - ``fcs_state``
+     - killed
      - killed
 
 

@@ -23,7 +23,9 @@ L = 10 cycles after the beat that completes the message's trigger field. The tar
 - Up to 8 messages per datagram, delineated by a configurable length field, with a 16-byte minimum.
 - 16 message types of up to 16 field descriptors each, 4 fields and 8 features per beat.
 - A 256-entry bitmapped CAM on a 64-bit key, and 8 state words of 64 bits per instrument in RAM
-  with forwarding between back-to-back messages.
+  with forwarding between back-to-back messages. A frame's state updates wait in a 16-entry
+  pending-write buffer and take effect only when its last beat shows a good FCS, so a frame that
+  ends with an FCS error changes no state.
 - 32 features, 1,024 shared threshold comparators, 32 trees of depth six, 22-bit saturated score
   and per-instrument buy and sell thresholds.
 - Two model contexts, CRC-checked loading over AXI4-Lite and a swap at a message boundary without
@@ -84,8 +86,12 @@ comparators and CAM entries one register copy serves, and are 16 and 4 in `KW_CF
 ## Release status
 
 This version is not release 1.0: `make pnr` is not clean at the fast corner. Every feature is in RTL
-and tested at the top level, and coverage, proofs and mutants pass in CI. The RTL is that of commit
-674f59d, unchanged since, and every figure below measured it. In the layout round on this RTL,
+and tested at the top level, and coverage, proofs and mutants pass in CI. Since commit 674f59d only
+`kw_state` (the pending-write buffer, `rtl/kw_state_pending.sv`), `kw_ctx` (a message retires when
+its state update is written or discarded) and their wiring in `kw_top` have changed. The test,
+coverage, proof and mutant figures below measured the current RTL, and so did `make synth-unit
+UNIT=kw_state`. The layout rows are of the RTL of 674f59d, so those of `kw_state` and `kw_ctx` are
+older than their RTL, and neither unit has been laid out again. In the layout round on that RTL,
 eight units pass at both corners (`kw_msgsplit`, `kw_ctx`, `kw_node`, `kw_tree`, `kw_feature`,
 `kw_binner`, `kw_csr`, `kw_instcam`), and `kw_instcam` closes its side of the CAM to state RAM
 crossing after layout. The misses, from `make pnr UNIT=<unit>`, are hold slack at the fast corner:
@@ -202,6 +208,12 @@ The settings, the history of each unit and the rows of earlier rounds are in
 | Item | Reason |
 |---|---|
 | `make pnr` not clean | Hold at the fast corner misses by 7.1 ps in `kw_ingress` (two attempts in this round), 1.2 ps in `kw_extract` and 0.5 ps in `kw_align` (one attempt each), and `kw_state` has no finished layout on this RTL (its best, of the earlier round, missed by 5.0 ps). Setup passes at both corners in every finished layout. |
+| Second feed not in this version | The second line with A/B arbitration is not part of this version. Of that work only the pending-write buffer of `kw_state` is here, because it also applies to one line. |
+| Pending-write buffer fan-out | In `make synth-unit UNIT=kw_state` the head pointer of the buffer (`u_pending.head_q`) drives 8,391 loads, the select of the 16-to-1 mux that picks the row written into the RAM. Its paths meet timing before placement (E7 +1,412.7 ps), but it needs register copies or a registered head row before layout, and `kw_state` has not been laid out on this RTL. |
+| State checked word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model at the end of a test. The other tests see state only through the scores of state-based features. |
+| Live writes against the frame end | `live_edges` places its writes against the end of a message. No write is placed at f - 8 or f + 8 of a frame whose last message ends after the message that the write targets, so the bullets of the live-table timing that use the frame end f are checked only where the two ends coincide. |
+| A discarding commit and the same frame | A later message of the same frame that reads the instrument before a commit that discards an earlier update of the frame sees that update, in the model and in the RTL. The specification's sentence on commits ("Later messages never see it") does not settle this case. |
+| Mutant row 37 | Row 37 (`kw_state_pending.sv`, the forwarding priority) is killed by the assertion `a_one_forward` in `fcs_state`. With assertions off the test passes, and only the `kw_state` unit testbench shows wrong forwarded words. |
 | Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
 | CI time on 2 cores | `.ci/run` of this RTL took 1,064 s on 8 cores with no layout running. No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |

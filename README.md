@@ -111,7 +111,7 @@ by kind with their `make synth-unit` slack at the shipped size was not made (see
 
 The test figures come from the `make test` step of `.ci/run` on a clean clone of this RTL and
 testbench. That step built the testbench at the shipped size and passed every unit testbench and
-all 54 top-level tests of the list (58 in all). Each figure names the line of the test log that it
+all 56 top-level tests of the list (60 in all). Each figure names the line of the test log that it
 comes from: every checked run ends with seven lines that begin with `[tb] traffic:` (or the test's
 name), as the test plan describes.
 
@@ -123,11 +123,11 @@ name), as the test plan describes.
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0 |
 | Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`), same lines | 61 swapped (60 plus the first load), 58 rollbacks, 74,028 records checked of 74,028 messages, L = 10, spread 0 |
 | Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | 69 retracts, all 69 checked at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (776 of 776), branches 100% (559 of 559), 120 of 120 bins |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (830 of 830), branches 100% (587 of 587), 132 of 132 bins |
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, in CI | 90 of 90 properties by k-induction, 15 of 15 cover points |
-| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, line `latency L`, and all 14 control outputs are known through reset |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 29 killed, 1 proved equivalent, none waived |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,064 s (17.7 minutes) on 8 cores with no layout running, on a clean clone of the commit that wrote this status (RTL and testbench of 674f59d); 2,078 s in an earlier run on 8 cores shared with two layouts, `make targets` and `make gls`; on 2 cores not run on this RTL |
+| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL` | on the RTL of 674f59d (not run on the pending-write RTL): `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, line `latency L`, and all 14 control outputs are known through reset |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, in CI | 34 rows: 33 killed, 1 proved equivalent, none waived |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` | 1,707 s (28.5 minutes) on 8 cores shared with up to four other simulation builds and a synthesis, on a clean clone of the RTL and testbench of this version; the RTL of 674f59d took 1,064 s on 8 cores with no other work running; on 2 cores not run on this RTL |
 
 Notes on the figures:
 
@@ -141,28 +141,30 @@ Notes on the figures:
 - Register copies. The copies change no record: every record of every test is compared bit for
   bit with the model, and `config_ordering` shows that a read, an ARM or a live-table read in the
   first cycle after a write's response sees the write.
-- Coverage. The CI run used the 11 tests of `dv/coverage/ci_tests.txt`, with 68 points excluded
-  (each with a reason) and all 120 bins of the 17 covergroups hit. `make coverage NPROC=2` of the whole
-  list (54 tests) passed on this RTL with 776 of 776 lines, 559 of 559 branches and 120 of 120 bins,
-  and the CI list reaches all 1,010 points that the whole list reaches (line `coverage: the tests
-  of dv/coverage/ci_tests.txt reach`).
+- Coverage. The CI run used the 13 tests of `dv/coverage/ci_tests.txt` (`fcs_state` and
+  `fcs_state_cam` were added for the held-update bins), with 70 points excluded (each with a reason)
+  and all 132 bins of the 18 covergroups hit. `make coverage` of the whole list has not been run on
+  the pending-write RTL. On the RTL of 674f59d it passed with 776 of 776 lines, 559 of 559 branches
+  and 120 of 120 bins, and the CI list reached all 1,010 points that the whole list reached.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, but
   `messages` also assumes a trigger end of at most byte 262 (see Known issues). The copies of the
   CAM commit are assumed equal to the commit in the pipeline and link proofs, which the context
   proof proves.
-- Gate level. `make gls` ran on this RTL and the current testbench: the reset check in Icarus, then
+- Gate level. `make gls` ran on the RTL of 674f59d, not on the pending-write RTL: the reset check in Icarus, then
   `smoke` (1 record) and `random` seed 1 (762 records of 929 messages, L = 10, spread 0) in
   Verilator. Synthesis took 2,113 s and the Verilator build 2,088 s, at up to 7.2 GB.
 - Mutants. Row 4 left the table, because its line is gone, and row 34 was drawn with the script to
-  keep 30 rows (`dv/mutants/mutants.tsv`). In CI 29 rows ran in the guarded build and row 26 on its own copy. Row 21
-  was proved equivalent with eqy (`dv/mutants/m21.eqy`), and row 34 (`kw_ctx`, the idle test) was
-  killed by `swap`. The test plan gives the history of the table.
+  keep 30 rows. Rows 35 to 38 were drawn with `scripts/mutants.py draw --files` from `kw_state.sv`
+  and `kw_state_pending.sv` when the pending-write buffer came in, and `fcs_state` kills all four
+  (`dv/mutants/mutants.tsv`). In CI 33 rows ran in the guarded build and row 26 on its own copy.
+  Row 21 was proved equivalent with eqy (`dv/mutants/m21.eqy`). The test plan gives the history of
+  the table.
 - CI time. The `.ci/run` of this RTL and testbench on a clean clone with an empty `HOME` passed every
-  step in 2,078 s, on an 8-core machine that two layouts, `make targets` and `make gls` shared. The
-  full-size testbench build took 629 s, the proofs 81 s, the coverage build 122 s and its tests
-  59 s, and the mutants 258 s after a 141 s build. The earlier RTL passed in 1,325 s on an otherwise
-  idle 8-core machine and in 3,522 s on 2 cores. This run is over the 30 minutes of the target,
-  and neither an idle 8-core run nor a 2-core run of this RTL was made.
+  step in 1,707 s, on an 8-core machine that other simulation builds and a synthesis shared. The
+  full-size testbench build took 651 s, the proofs 81 s, the coverage build 140 s and its tests
+  65 s, and the mutants 217 s. The RTL of 674f59d passed in 1,064 s on an otherwise idle 8-core
+  machine, and an earlier RTL in 3,522 s on 2 cores. Neither an idle 8-core run nor a 2-core run of
+  this RTL was made.
 
 ### Synthesis
 
@@ -214,8 +216,8 @@ The settings, the history of each unit and the rows of earlier rounds are in
 | Live writes against the frame end | `live_edges` places its writes against the end of a message. No write is placed at f - 8 or f + 8 of a frame whose last message ends after the message that the write targets, so the bullets of the live-table timing that use the frame end f are checked only where the two ends coincide. |
 | A discarding commit and the same frame | A later message of the same frame that reads the instrument before a commit that discards an earlier update of the frame sees that update, in the model and in the RTL. The specification's sentence on commits ("Later messages never see it") does not settle this case. |
 | Mutant row 37 | Row 37 (`kw_state_pending.sv`, the forwarding priority) is killed by the assertion `a_one_forward` in `fcs_state`. With assertions off the test passes, and only the `kw_state` unit testbench shows wrong forwarded words. |
-| Coverage in CI from a chosen list | CI runs only the 11 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
-| CI time on 2 cores | `.ci/run` of this RTL took 1,064 s on 8 cores with no layout running. No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
+| Coverage in CI from a chosen list | CI runs only the 13 tests of `dv/coverage/ci_tests.txt`, built at -O0, so after a change to the RTL or the tests it can pass with fewer points reached until `make coverage` runs the whole list. |
+| CI time on 2 cores | `.ci/run` of this RTL took 1,707 s on 8 cores shared with other builds (the RTL of 674f59d took 1,064 s on an idle machine). No 2-core run was made, so the 100-minute figure on 2 cores is not measured. |
 | Front-end crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement (see [doc/implementation.rst](doc/implementation.rst)). |
 | Fan-out beyond the register copies | `make fanout` fails: 26,361 drivers of the shipped build drive more loads than their signal does at the layout build. Most of them drive loads that grow with the number of features, types, descriptors or lanes, which the reduced layout build shrinks and the copies do not divide (the context and bin selects of each tree's node copies in `kw_node`, 32 features against 8, the map selects of each comparator group in `kw_binner`, the type table of `kw_extract`). The register that feeds a set of copies, and `shadow_i` and `readback_i` of `kw_binner`, `kw_node` and `kw_tree`, drive one flop per copy, 32 at the shipped size (see [doc/implementation.rst](doc/implementation.rst)). |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side of the crossing by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of the 20 RAM address pins that `syn/kw.sdc` puts on `ram_read_o`. Its layout sizes that gate and passes with +153.1 ps of setup at the slow corner; the crossing is not timed across both unit layouts together. |

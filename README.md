@@ -120,7 +120,7 @@ name), as the test plan describes.
 | Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages), line `latency L` | L = 10, spread 0 on every record of every test |
 | Latency over 200,000 random messages | `make targets` (`latency_soak`), line `latency L` | 200,004 messages, 169,174 records checked, 30,830 counted drops (line `without a record`), 0 lost, L = 10, spread 0 |
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make targets` and `make test` (`rate`), lines `records checked`, `without a record` and `latency L` | 100,001 beats, 72,728 messages, 72,728 records checked, 0 lost, L = 10, spread 0 |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0 |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`) on the RTL of 674f59d (see Notes), lines `swaps`, `records checked` and `latency L` | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0 |
 | Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`), same lines | 61 swapped (60 plus the first load), 58 rollbacks, 74,028 records checked of 74,028 messages, L = 10, spread 0 |
 | Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | 69 retracts, all 69 checked at E + 4 |
 | 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, in CI | lines 100% (830 of 830), branches 100% (587 of 587), 132 of 132 bins |
@@ -134,10 +134,13 @@ Notes on the figures:
 - Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2.
   `latency_soak` gave 16,940 records of 20,003 messages in `make test`, and the other messages
   were counted drops (line `without a record`).
-- Targets. `make targets` ran on the testbench binary that the `.ci/run` above built, with three
-  tests at a time on a machine shared with layouts and that CI run. `random` seed 4 gave 763
-  records of 914 messages, 4 retracts among them, all at L = 10 and spread 0. All five target runs passed,
-  `swap_under_load` in 1,396 s.
+- Targets. On the pending-write RTL the runs of `dv/tests/targets.txt` used the full-size binary
+  that the `.ci/run` above built, through `scripts/run_tests.py --list dv/tests/targets.txt --report`
+  with five at a time. `latency_soak`, `rate`, `retract` and `random` seed 4 passed with the same
+  figures as in the table (`random` seed 4: 763 records of 914 messages, 4 retracts among them, all
+  at L = 10 and spread 0). `swap_under_load` at 1,000 swaps did not finish: that invocation kept the
+  runner's default limit of 900 s, which the test passes (it took 1,396 s on the RTL of 674f59d), so
+  the 1,000-swap row of the table is of the RTL of 674f59d and is not measured on this RTL.
 - Register copies. The copies change no record: every record of every test is compared bit for
   bit with the model, and `config_ordering` shows that a read, an ARM or a live-table read in the
   first cycle after a write's response sees the write.

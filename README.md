@@ -139,7 +139,7 @@ Notes on the figures:
   with five at a time. `latency_soak`, `rate`, `retract` and `random` seed 4 passed with the same
   figures as in the table (`random` seed 4: 763 records of 914 messages, 4 retracts among them, all
   at L = 10 and spread 0). `swap_under_load` at 1,000 swaps did not finish: that invocation kept the
-  runner's default limit of 900 s, which the test passes (it took 1,396 s on the RTL of 674f59d), so
+  runner's default limit of 900 s, and the test takes longer (1,396 s on the RTL of 674f59d), so
   the 1,000-swap row of the table is of the RTL of 674f59d and is not measured on this RTL.
 - Register copies. The copies change no record: every record of every test is compared bit for
   bit with the model, and `config_ordering` shows that a read, an ARM or a live-table read in the

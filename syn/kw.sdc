@@ -6,7 +6,12 @@
 # Clock at 360 MHz
 set clock_period 2780
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# A hold check launches and captures on the same edge, so the period jitter in the setup figure
+# does not apply, and with propagated clocks the skew inside a unit is already in the analysis.
+# Hold keeps 25 ps for the skew to a far register on another unit's clock tree and for on-chip
+# variation.
+set_clock_uncertainty -hold 25 [get_clocks clk]
 
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]

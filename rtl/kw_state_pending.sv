@@ -35,6 +35,7 @@ module kw_state_pending
   localparam int unsigned Tags = 1 << TagWidth;
   localparam int unsigned IndexWidth = kw_idx_w(CFG.instruments);
   localparam logic [PointerWidth-1:0] LastPointer = PointerWidth'(Entries - 1);
+  localparam int unsigned Words = CFG.state_words;
 
   typedef struct packed {
     logic                  update;
@@ -82,9 +83,12 @@ module kw_state_pending
 
   // Ring pointers
   logic [PointerWidth-1:0] head_q;
+  logic [PointerWidth-1:0] head_next;
   logic [PointerWidth-1:0] tail_q;
   logic [  CountWidth-1:0] count_q;
   logic                    pop;
+
+  assign head_next = (head_q == LastPointer) ? '0 : head_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +97,7 @@ module kw_state_pending
       count_q <= '0;
     end else begin
       if (pop) begin
-        head_q <= (head_q == LastPointer) ? '0 : head_q + 1'b1;
+        head_q <= head_next;
       end
       if (push_i.valid) begin
         tail_q <= (tail_q == LastPointer) ? '0 : tail_q + 1'b1;
@@ -174,6 +178,23 @@ module kw_state_pending
     end
   end
 
+  // Head pointer copies, one per state word
+  // Each copy selects one word of the row written into the RAM. A single pointer drove the select
+  // of all 512 bits, over 8,000 loads at the shipped size. The keep attribute stops synthesis from
+  // merging the copies, which share their inputs.
+  (* keep *)
+  logic [Words-1:0][PointerWidth-1:0] head_copy_q;
+
+  for (genvar w = 0; w < Words; w++) begin : g_head_copy
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_copy_q[w] <= '0;
+      end else if (pop) begin
+        head_copy_q[w] <= head_next;
+      end
+    end
+  end
+
   // Leave in order once the frame has ended
   entry_t head;
   words_t head_words;
@@ -188,14 +209,22 @@ module kw_state_pending
       .data_o  (head)
   );
 
-  kw_mux #(
-      .COUNT(Entries),
-      .WIDTH($bits(words_t))
-  ) u_head_words (
-      .data_i  (words_q),
-      .select_i(head_q),
-      .data_o  (head_words)
-  );
+  for (genvar w = 0; w < Words; w++) begin : g_head_word
+    logic [Entries-1:0][StateWidth-1:0] column;
+
+    for (genvar e = 0; e < Entries; e++) begin : g_column
+      assign column[e] = words_q[e][w];
+    end
+
+    kw_mux #(
+        .COUNT(Entries),
+        .WIDTH(StateWidth)
+    ) u_head_word (
+        .data_i  (column),
+        .select_i(head_copy_q[w]),
+        .data_o  (head_words[w])
+    );
+  end
 
   assign pop = valid_q[head_q] && head.ended;
 
@@ -283,6 +312,16 @@ module kw_state_pending
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) valid_count == count_q)
   else $error("kw_state_pending: count differs from the valid entries");
+
+  if ($bits(words_t) != Words * StateWidth) begin : g_words_shape
+    $error("words_t holds %0d bits, not %0d words of %0d", $bits(words_t), Words, StateWidth);
+  end
+
+  for (genvar w = 0; w < Words; w++) begin : g_head_copy_check
+    a_head_copies_agree :
+    assert property (@(posedge clk) disable iff (!rst_n) head_copy_q[w] == head_q)
+    else $error("kw_state_pending: head copy %0d differs from the head pointer", w);
+  end
 
   a_pop_needs_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_q != '0)

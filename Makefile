@@ -55,7 +55,7 @@ COV_CI_LIST := dv/coverage/ci_tests.txt
 
 # Synthesis and layout
 UNIT ?=
-export KW_UNITS := kw_ingress kw_msgsplit kw_extract kw_instcam kw_state kw_feature kw_binner kw_node \
+export KW_UNITS := kw_ingress kw_arbiter kw_msgsplit kw_extract kw_instcam kw_state kw_feature kw_binner kw_node \
 	kw_tree kw_align kw_ctx kw_csr
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr

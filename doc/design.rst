@@ -11,10 +11,13 @@ Units
 
 .. code-block:: text
 
-   s_axis -> kw_ingress -> kw_msgsplit -> kw_extract -+-> kw_feature -> kw_binner -> kw_node -> kw_tree -> kw_align -> m_dec, m_log
-                                                      |      ^ words                               ^
-                                                      +-> kw_instcam -> kw_state ------------------+ (slot: thresholds)
+   s_axis   -> kw_ingress (A) -+
+                               +-> kw_arbiter -> kw_msgsplit -> kw_extract -+-> kw_feature -> kw_binner -> kw_node -> kw_tree -> kw_align -> m_dec, m_log
+   s_axis_b -> kw_ingress (B) -+    |  ^ buffers                            |      ^ words                               ^
+                                    |  kw_ram_1r1w x 2                      +-> kw_instcam -> kw_state ------------------+ (slot: thresholds)
+                                    +-- merged frame status --> kw_state, kw_align
    s_axil -> kw_csr <-> kw_ctx -- shadow writes, scan and readback --> extract, state, feature, binner, node, tree
+   kw_csr <-> kw_arbiter -- line settings, status and counters
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +26,13 @@ Units
      - Function
      - Storage
    * - ``kw_ingress``
-     - captures beats, parses Ethernet, 802.1Q, IPv4 and UDP, filters, tags frames, samples the
-       global configuration at frame start
+     - one per line: captures beats, parses Ethernet, 802.1Q, IPv4 and UDP, filters, tags frames,
+       samples the global configuration at frame start
      - flops
+   * - ``kw_arbiter``
+     - merges the two lines, sequence windows and verdicts, line buffers, lead, idle timers, merged
+       frame tags
+     - ``kw_ram_1r1w``: one buffer per line; windows and frame queues in flops
    * - ``kw_msgsplit``
      - delineates messages, accepts them, assigns sequence number, parity and context, forms slots
      - flops
@@ -234,8 +241,8 @@ outcome slot is never after the last slot. Slots of one message are consecutive,
 have slots without a valid bit between them when no byte of it reaches byte 0 of a beat, which never
 happens for an accepted message after its first slot.
 
-``frame_t`` carries the frame status from ``kw_ingress`` to ``kw_align``, and its ``tag`` is valid on
-every beat with ``start`` or ``finish`` set.
+``frame_t`` carries the frame status of the merged stream from ``kw_arbiter`` to ``kw_state`` and
+``kw_align``, and its ``tag`` is valid on every beat with ``start`` or ``finish`` set.
 
 Lanes
 -----
@@ -399,7 +406,7 @@ next request no earlier than the following cycle, so no readback request comes w
 a shadow write, and ``kw_ctx`` asserts this. Through ``kw_csr`` and ``kw_axil_slave`` the gap is at
 least five cycles. ``kw_csr`` waits for the answer of ``kw_ctx`` without a time limit.
 
-The 21 counters are 64-bit registers that add the event counts of their cycle. A ``LO`` read
+The 49 counters are 64-bit registers that add the event counts of their cycle. A ``LO`` read
 returns the low half as it stood before that cycle's increment and copies the high half into the one
 shared snapshot that every ``HI`` read returns.
 
@@ -569,6 +576,118 @@ at that split. The figures in the table come from synthesis with the current spl
 context id now comes from one register copy per tree, which drives the three selects of that tree's
 node copies, banks and leaves.
 
+Line arbiter
+------------
+
+``kw_arbiter`` merges the two lines into the one stream that ``kw_msgsplit``, ``kw_extract``,
+``kw_state`` and ``kw_align`` see, and it is the only unit that knows there are two lines. Each
+line has its own ``kw_ingress`` (``u_ingress_a``, ``u_ingress_b``), which captures, parses and
+filters as before and also reports the first beat of every frame (``beat_t.first``) and the filter
+entry that matched (``beat_t.channel``). Both instances read the one filter table. ``kw_arbiter``
+takes each line's ``beat_t``, ``beat_end_t``, ``frame_t`` and sampled global configuration and
+gives one merged set of the same structs to the units behind it, so those units work as on one
+line. With one line enabled from reset, the merged structs equal that line's structs bit for bit.
+
+Merge
+~~~~~
+
+The merged beat in its E0 cycle comes from a select between the capture outputs of the two lines
+and the read registers of the two line buffers. The select is decoded from arbiter registers (the
+frame that holds the stream, the lead, the frame being played) and the capture flags of both lines,
+so it adds one multiplexer level inside E0 to E1 and no stage. The payload end (``beat_end_t``)
+passes through the same select within its share of the period.
+
+A beat captured at edge t is written into its line's buffer at t + 1 and can be read in the cycle
+after, so a played beat enters the merged stream at t + 2 at the earliest, which is P. A play that
+starts at edge e is decided in the cycle before e from a registered flag that says the stream is
+free, so the previous frame's last merged beat is at e - 2 or earlier, which is G. Because the play
+is decided a cycle ahead, it takes the stream before a port frame that starts at the same edge. A
+first beat of the leading line at that edge can still preempt the play, which then had no merged
+beat, is not counted as cut and keeps waiting.
+
+A frame takes the two-line rules when both lines are enabled at its first beat, when a frame under
+the two-line rules holds the stream or waits in either buffer, or when a frame of the other line
+holds the stream. Any other frame passes straight through as on one line and is never preempted,
+so a frame that may already have accepted messages is never cut in half.
+
+A frame that leaves the stream early simply stops. ``kw_msgsplit`` starts a new frame at every
+merged ``first``, whether or not the previous frame ended with ``last``. A cut or preempted frame
+has accepted nothing, because no message can be accepted before its verdict. The merged ``frame_t``
+shows a frame under the single-line rules as ``kw_ingress`` shows it, with the merged tag. Under the
+two-line rules it shows only frames judged new: ``start`` at the verdict edge and ``finish`` one edge
+after the last merged beat, with the FCS flag. A frame that is cut, preempted or never judged never
+appears in it, so ``kw_state`` and ``kw_align`` see one start and one finish per accepted frame and
+never two frames in one cycle. The merged frame tag is a counter that steps at every merged first
+beat, cut frames included, and is encoded as ``kw_ingress`` encodes its own tag, so ``kw_align``
+retracts and ``kw_state`` commits by merged frame.
+
+A frame under the two-line rules ends in the stream after its 96th merged beat. If it was judged
+new, its finish carries the FCS flag, so its state updates are discarded and its mark is cleared.
+
+Sequence numbers and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each line extracts the sequence field from its beats at the port, with the setting sampled at the
+frame's first beat, and keeps the number, the channel and the lead note of the frame. A played frame
+takes them from its frame entry, so the number is ready when the sequence beat enters the merged
+stream. The window of the frame's channel is compared in the cycle after, and the verdict and the
+window update are registered at the verdict edge. ``beat_t.verdict`` of the merged stream is the
+line's filter verdict with the window verdict folded in, so ``kw_msgsplit`` sees a duplicate or
+stale datagram as a rejected one. When the number ends in the payload's first beat, the sequence
+beat already carries the verdict, and otherwise the beat after it does, which is in time for the
+first message.
+
+The 16 windows are flops: a seeded bit, a 32-bit newest number and 64 marks each. The marks form a
+circular bitmap indexed by the number modulo 64. A new number clears the marks it passes over, and
+the lost count is the number of clear marks among them, from a balanced adder tree, plus the
+distance beyond 64. An FCS error on a frame judged new clears the mark of its number, which the
+frame entry keeps until its last beat.
+
+A waiting copy whose twin has already been accepted must not be played, or the line that does not
+lead would replay every datagram up to its verdict and fill its buffer at the line rate. Each line
+therefore compares the number of its waiting copies with the window of their channel once their
+sequence beat has arrived, and drops a copy that is marked received or older than the window,
+counted as a duplicate or stale copy. The check only reads the window. It waits until no copy judged
+new with the same number holds the stream, so that the mark clearing of an errored twin is seen
+first, and its drop goes ahead of a play decided in the same cycle.
+
+The lead register of each line holds the channel and number of its latest sequence beat at the
+port. A good last beat at edge f moves the lead at f + 2 when the frame's number was newer at its
+sequence beat and the other line's register at f + 1 holds a different channel or number. Claims of
+both lines at one edge leave the lead where it is.
+
+Buffers
+~~~~~~~
+
+Each line writes every frame it takes into its buffer as it arrives. The buffer is a
+``kw_ram_1r1w`` of ``line_buffer_beats`` entries, each holding one beat with the fields of
+``beat_t`` and ``beat_end_t`` that a played beat needs. A frame queue of ``line_buffer_frames``
+entries in flops holds each frame's first address, beat count, timestamp, sampled framing,
+number, channel and status. The buffer is a ring and gives space back in arrival order only. A
+frame is admitted at its first beat only if 96 beats and a queue entry are free, so a frame of up
+to 1,536 bytes always fits. The admission test reads the ring as it was registered at the previous
+edge.
+
+A frame that passes through is never read from the buffer, so its space is released at its verdict.
+A played frame is released at the edge after its last merged beat, because its beats are read from
+the RAM until then. The release edges of dropped frames are listed in the interface specification
+(Second line, Buffers).
+
+Line health and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each enabled line has an idle counter of the cycles since its latest first beat. When it reaches
+``IDLE_LIMIT`` the line's down bit is set, and its rising edge is the interrupt event that
+``kw_csr`` latches in ``IRQ_STATUS``. A disabled line's counter is held at zero and its down bit is
+clear.
+
+``kw_csr`` drives the enables, the sequence field, the idle limit, a one-cycle resync pulse per
+channel and a clear pulse for ``LONGEST_WAIT`` in ``acfg_t``. ``kw_arbiter`` reports counter events
+per line and per cycle in ``cnt_arbiter_t``, with the lost numbers of the one verdict of a cycle and
+its channel, and the down bits, the lead, the seeded bits, the newest numbers and the longest wait
+in ``arb_status_t``. It also tells ``kw_csr`` which lines' frame ends belong to frames it took, so
+the ``RX_*`` counters leave out the frames of a disabled line.
+
 Storage
 -------
 
@@ -584,6 +703,12 @@ Storage
    * - ``INST_ACT``
      - 256 x 44 bits
      - ``kw_ram_1r1w``, 2 tiles for lookups and 2 tiles that serve register reads
+   * - Line buffers
+     - 2 x 256 beats
+     - ``kw_ram_1r1w``, one per line
+   * - Sequence windows
+     - 16 x 97 bits
+     - flops
    * - Everything else
      - 
      - flops, written as per-entry registers

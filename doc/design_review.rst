@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed against the requirements before design work. Concrete cases were
 worked through it and its budgets were recomputed. Rows 12 to 16 were found later in the
-architecture, rows 17 and 18 during timing and proof work, and row 19 in the netlists of the
-shipped and layout builds. Each row gives the failing case,
+architecture, rows 17 and 18 during timing and proof work, row 19 in the netlists of the
+shipped and layout builds, and rows A1 to A5 in the review of the second line before its design
+work. Each row gives the failing case,
 its severity, the fix now in the design and the test or run named for it. Test names are those of
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit``.
 
@@ -130,9 +131,11 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - The architecture did not say whether a message whose record is suppressed by an FCS error updates
        state.
      - medium
-     - An FCS error never blocks or undoes a state update. Only the no model, unknown type, no key
-       and CAM miss drops update nothing.
-     - ``retract``
+     - The updates of a frame take effect only when its last beat arrives without the FCS-error flag,
+       so a message of an errored frame never changes state, whether its record left or was
+       suppressed (row A2). The no model, unknown type, no key and CAM miss drops update nothing in
+       any frame.
+     - ``retract``, ``fcs_state``
    * - 17
      - The front end decodes ``beat_t`` in ``kw_ingress`` and the E0 fields of ``split_t`` in
        ``kw_msgsplit`` without a register, but the constraints timed both as registered outputs, so
@@ -169,6 +172,55 @@ its severity, the fix now in the design and the test or run named for it. Test n
        ``syn/kw.sdc`` gives every input a driving cell and every output the load of its far port.
      - ``config_ordering``, unit tests ``binner`` and ``state``, ``make fanout``,
        ``make synth-unit`` of the changed units
+   * - A1
+     - Identical lines with no skew transfer the sequence beats of datagram N on both ports at one
+       edge. Both copies are judged against one window, both are new, and every message of N is
+       scored and updates state twice. With a lead change (line B starts N three cycles before
+       line A), line A's copy passes through while line B's is judged new in its buffer, so the
+       stream carries a copy that is then dropped as a duplicate, and N is lost if line B's copy
+       ends with an FCS error.
+     - high
+     - Only the merged stream is judged. A copy is judged when its sequence beat enters the merged
+       stream, so there is at most one verdict per cycle, and arrival order on the ports only moves
+       the lead.
+     - ``ab_identical``, ``ab_lead_change``
+   * - A2
+     - Line A's copy of N passes through, adds 100 to word 3 of instrument 17 and ends with an FCS
+       error. Line B's copy is then played and adds 100 again, and the word stays 100 off.
+     - high
+     - ``kw_state`` holds the updates of a frame as pending writes and writes them to the RAM only
+       when the frame's last beat shows a good FCS. Reads forward from pending writes of frames not
+       known to be errored. An errored frame never changes state, with one line or two.
+     - ``ab_fcs_twin``, ``fcs_state``
+   * - A3
+     - Every line A frame ends with an FCS error while line A keeps the lead, so every datagram
+       crosses the merged stream twice, 192 beat cycles for every 177.6 of line time, and line B's
+       buffer overflows after a few datagrams and drops good copies.
+     - high
+     - A waiting copy that has ended with an FCS error is never played, a waiting copy whose number
+       is already received is dropped without being played, and the lead moves only to a line whose
+       copy of a new number arrived first and ended good.
+     - ``ab_error_burst``
+   * - A4
+     - Line A loses N and line B's copy waits in its buffer because line B is not leading, so the
+       records of N leave 15 cycles after their trigger beat and the retract 9 cycles after the last
+       beat, and a redefinition of E0 would hide it.
+     - high
+     - E0 stays at the port. A frame of either line that starts while the merged stream is free
+       passes through, a duplicate or stale copy is cut at its verdict, and a frame of the leading
+       line preempts the other line's frame before its verdict. A waiting copy whose twin was
+       accepted is dropped without being played. Only a copy that the other line lost or corrupted,
+       or one that meets the other line's frame while the lead moves, is played late, because one
+       scoring pipeline cannot take two new frames at once. Such frames are counted in
+       ``LINE_DELAYED``, the longest wait is kept in ``LONGEST_WAIT``, and the limit is stated in the
+       specification and the known issues.
+     - ``ab_loss``, ``ab_identical`` (every record at exactly L), ``ab_rate``
+   * - A5
+     - Two multicast channels on filter entries 0 and 1 are numbered near 1,000,000 and near 2,000.
+       With one window, channel 1 is always stale, or channel 0 is once channel 1 jumps ahead.
+     - medium
+     - One window per filter entry, 64 marks behind its newest number, chosen by the filter match.
+     - ``ab_channels``
 
 The review estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the 2.78 ns
 period. These stages are synthesized and timed per unit (``make synth-unit``).

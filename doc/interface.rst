@@ -17,18 +17,18 @@ rising edge of ``clk`` at which ``rst_n`` is high. There is no other clock domai
 resets the whole block.
 
 While the internal reset is asserted, no port accepts or presents a transfer: ``s_axis_tready``,
-``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
-``m_dec_valid``, ``m_log_tvalid`` and ``irq`` are all low. ``s_axis_tready``, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` rise together at the next edge, the third at which
-``rst_n`` is high, so the earliest transfer on these channels is at the fourth such edge. A valid
-signal that is already high then is transferred at that edge.
+``s_axis_b_tready``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_dec_valid``, ``m_log_tvalid`` and ``irq`` are all low. ``s_axis_tready``,
+``s_axis_b_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` rise together at
+the next edge, the third at which ``rst_n`` is high, so the earliest transfer on these channels is
+at the fourth such edge. A valid signal that is already high then is transferred at that edge.
 
-A reset discards every frame, message and record in flight, and every log entry. The first beat
-transferred on ``s_axis`` after reset is taken as the first beat of a frame, so the rest of a frame
-cut by the reset is parsed as a frame of its own. An AXI4-Lite access that is open when the
-reset begins gets no response. If it is a write to ``SHADOW`` or ``INST_ACT``, which the
-reset keeps, it may or may not have taken effect. The table lists what the reset does to the
-visible state.
+A reset discards every frame, message and record in flight, every log entry and every frame held
+in the line buffers. The first beat transferred on ``s_axis`` or ``s_axis_b`` after reset is taken
+as the first beat of a frame on its line, so the rest of a frame cut by the reset is parsed as a
+frame of its own. An AXI4-Lite access that is open when the reset begins gets no response. If it
+is a write to ``SHADOW`` or ``INST_ACT``, which the reset keeps, it may or may not have taken
+effect. The table lists what the reset does to the visible state.
 
 .. list-table:: State after reset
    :header-rows: 1
@@ -54,6 +54,11 @@ visible state.
        ``CTX_CRC_SEEN`` = 0, whether the reset came during a scan, while draining or in ``IDLE``
    * - ``INST_CAM`` staging key, ``INST_ACT`` staging ``BUY``
      - 0
+   * - Sequence windows
+     - every channel unseeded, ``NEWEST[k]`` = 0
+   * - Lines
+     - lead on line A, ``DOWN`` bits clear, idle timers restarted, buffers empty,
+       ``LONGEST_WAIT`` = 0
 
 After a reset no model is valid, so every accepted message is dropped as "no model" until the first
 successful swap. Because both image copies survive the reset, you can arm the copy you loaded
@@ -97,6 +102,11 @@ Ports
      - in
      - 64
      - on the first beat, the arrival timestamp; on the last beat, bit 0 is the FCS-error flag
+   * - ``s_axis_b_tvalid``, ``s_axis_b_tready``, ``s_axis_b_tdata``, ``s_axis_b_tkeep``,
+       ``s_axis_b_tlast``, ``s_axis_b_tuser``
+     - in, out, in, in, in, in
+     - 1, 1, 128, 16, 1, 64
+     - line B, with the same meaning as the ``s_axis`` signals above (see `Second line`_)
    * - ``m_dec_valid``, ``m_dec_data``
      - out
      - 1, 128
@@ -158,7 +168,9 @@ The record of a message whose outcome arises in the beat transferred at edge n i
 ``m_dec`` at edge n + 10. The outcome arises in the beat that holds the last byte of the trigger
 field or, for a message that ends without its trigger, in the beat that holds the last present byte
 of the message. The delay is the same for every type, instrument, model, context and alignment, and
-it does not depend on ``m_log_tready``.
+it does not depend on ``m_log_tready``. With both lines enabled, n is the edge at which the beat
+enters the merged stream, which is later than its transfer only for a frame that waited (see
+`Latency with two lines`_).
 
 Frame parsing
 -------------
@@ -439,6 +451,278 @@ between them have no record of their own. The retract's timestamp is F's, and it
 context are 0. Retracts are counted in ``RETRACTS``. No update of an errored frame changes state
 (see `Per-instrument state`_).
 
+Second line
+-----------
+
+The feed can arrive on two lines from two MACs, line A on ``s_axis`` and line B on ``s_axis_b``.
+Both lines carry the same datagrams with the same sequence numbers, skewed by a delay that can
+change at any time, and either line can lose or corrupt a datagram that the other delivers. The
+block merges the two lines into one merged stream, takes the first good copy of every datagram and
+drops the other copy. Everything that this page says about beats transferred on ``s_axis``
+(delineation, latency, errored frames, swaps) applies to the merged stream, with the edge at which
+a beat enters the merged stream in place of the edge at which it is transferred.
+
+In this section the capture edge of a beat is the edge at which it is transferred at its own port,
+and its merged edge is the edge at which it enters the merged stream. At most one beat enters the
+merged stream at each edge. The wait of a beat is its merged edge minus its capture edge.
+
+Lines and modes
+~~~~~~~~~~~~~~~
+
+``LINE_CTRL.ENABLE_A`` and ``LINE_CTRL.ENABLE_B`` enable the lines. After reset only line A is
+enabled. Both ports keep ``tready`` high outside reset whatever the enables hold, so neither MAC is
+ever stalled. ``LINE_CTRL`` and ``SEQUENCE_FIELD`` are sampled by each line at the first beat of
+each of its frames. A write whose response is transferred at edge b applies to a frame whose first
+beat is captured at edge f if b + 4 <= f, and not if the write's data was transferred at or after
+f. In between the order is free. The sample decides how the frame is handled, to its end.
+
+* A frame of a line that is disabled in its sample is ignored. It is counted nowhere, never enters
+  the merged stream and does not restart the line's idle timer.
+* A frame is in dual-line mode when, at its first beat, both lines are enabled in its sample, a
+  dual-line frame holds the merged stream or waits in either buffer, or a frame of the other line
+  holds the merged stream. It follows every rule of this section.
+* Any other frame that is taken is in single-line mode. It is never judged, never waits, is never
+  preempted and touches no window and no arbiter counter.
+
+With only line A enabled, every frame passes straight through, and the block behaves exactly as the
+single-line engine, cycle for cycle, at every port and register except the new registers. The same
+holds for line B alone on ``s_axis_b``. With both lines disabled, nothing enters the merged stream.
+
+When a write clears the enable of a line, the frames of that line that wait in its buffer are
+dropped without a count, and a frame of that line that holds the merged stream continues. A write
+of ``LINE_CTRL`` that leaves both lines enabled when one or none was before resyncs every channel,
+in the same way as a ``RESYNC`` write of 0xFFFF (see `Windows and verdicts`_).
+
+A frame keeps the global configuration (filters, framing, type offset and sequence field) that its
+line sampled at its first beat, even when it enters the merged stream later. The ``RX_*`` counters
+count the frames of both lines that are taken, so a datagram that arrives on both lines is counted
+twice there.
+
+Sequence numbers and channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every filter entry is one channel with its own sequence space. The channel of a datagram is the
+lowest filter entry that matches it. A frame that is discarded by parsing or rejected by the filter
+has no channel.
+
+The sequence number of a datagram is read from its datagram header at payload offsets
+``SEQUENCE_FIELD.OFFSET`` to ``OFFSET`` + 3, or to ``OFFSET`` + 7 with ``WIDE`` set, little-endian or,
+with ``BIG_ENDIAN`` set, big-endian. Only its low 32 bits are used, which are the first four bytes
+of a little-endian field and the last four of a big-endian one. You must place the field inside the
+datagram header (``OFFSET`` + 4, or + 8 with ``WIDE``, at most ``HDR_LEN``), so that the verdict is
+known before any message of the datagram is accepted. With a field outside the header the outcomes
+of dual-line mode are not specified.
+
+The sequence beat of a frame is the later of two beats: the beat that holds the last byte of the
+sequence field, and the beat after the one that holds the first payload byte. A frame whose last
+beat comes before its sequence beat has no number and is handled as a frame with no channel.
+
+Windows and verdicts
+~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a window: a seeded bit, the newest accepted number and a received mark for each
+of the W = 64 numbers from newest - 63 to newest. Numbers are compared in serial arithmetic on 32
+bits. For a copy with number n, the distance d is (n - newest) mod 2^32 read as a signed 32-bit
+number.
+
+A dual-line frame with a channel is judged when its sequence beat enters the merged stream. The
+verdict is registered at the next edge, the verdict edge, and sees the window as left by every
+earlier verdict and mark clearing. Because only the merged stream is judged, there is at most one
+verdict per edge, and arrival order on the lines has no effect on a verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Condition
+     - Window update
+   * - new (seeding)
+     - the channel is not seeded
+     - newest = n, all 64 marks set, channel seeded, nothing lost
+   * - new
+     - d > 0
+     - newest = n, the marks move by d and the mark of n is set. ``LOST`` of the channel counts the
+       marks that leave the window unset, plus max(0, d - 64) numbers that never entered it.
+   * - new
+     - -64 < d <= 0 and the mark of n is clear
+     - the mark of n is set
+   * - duplicate
+     - -64 < d <= 0 and the mark of n is set
+     - none
+   * - stale
+     - d <= -64, including d = -2^31
+     - none
+
+Each verdict is counted in ``LINE_ACCEPTED``, ``LINE_DUPLICATE`` or ``LINE_STALE`` of the copy's
+line. A datagram judged new is processed as on a single line. A datagram judged duplicate or stale
+is dropped. It consumes no message sequence number, updates no state and produces no outcome.
+
+When the last beat of a frame judged new enters the merged stream with the FCS-error flag, the mark
+of its number is cleared, if the number is still inside the window. The newest number never moves
+back. The clearing takes effect before the verdict of any frame that enters the merged stream after
+that beat, so the other copy of the datagram is new when it is judged.
+
+A channel is not seeded after reset, after a ``RESYNC`` write with its bit set, and after the write
+of ``LINE_CTRL`` that enables the second line. The next copy judged on the channel, from either
+line, is new whatever its number and seeds the window. You can use this when a source restarts its
+numbering at a session start. ``LINE_STATUS.SEEDED`` and ``NEWEST[k]`` show each window.
+
+Merged stream
+~~~~~~~~~~~~~
+
+A frame holds the merged stream from its first merged beat to its last merged beat, and the stream
+is free at edge t when no frame holds it at t. A frame leaves the stream early only when it is cut
+at its verdict, preempted or found to have no channel. Two delays of the merge logic appear in the
+rules, P = 2 and G = 2. At each edge t the rules are applied in this order.
+
+1. Play. Waiting frames are played oldest first, by the capture edge of their first beat, and for
+   frames that started at the same edge the leading line first. The oldest waiting frame starts
+   playing at the first edge e at which e is at least its first capture edge plus P and the last
+   merged beat of the frame that held the stream before it is at or before e - G. Beat i of a
+   played frame enters at the later of the edge after its beat i - 1 entered and the capture edge
+   of beat i plus P. A played frame is judged like any other.
+2. Pass-through. A frame whose first beat is captured at t while the stream is free at t, after
+   rule 1, and while no earlier frame of its own line waits, enters at once, and every later beat
+   of it enters at its capture edge. When frames of both lines can pass at t, the frame of the
+   leading line passes and the other waits.
+3. Preemption. A dual-line frame of the leading line whose first beat is captured at t, while no
+   earlier frame of its own line waits, takes the stream at t when a dual-line frame of the other
+   line holds it and has not been judged yet. The holder is not judged yet when t is at or before
+   the merged edge of its sequence beat or, for a holder with no channel, at or before the merged
+   edge of its last beat. The holder's last merged beat is then at t - 1. Nothing of it has been
+   accepted. It waits in its buffer again and is played later from its first beat, unless it is
+   known to have no channel (rule 6), in which case it is dropped. The holder is counted in
+   ``LINE_CUT`` of its line if at least one of its beats entered, so a play that was due to start
+   at t is not counted. A single-line frame is never preempted.
+4. Cut at the verdict. A frame judged duplicate or stale leaves the stream after its sequence beat,
+   which is its last merged beat, and is dropped from its buffer. A frame judged new holds the
+   stream to its last beat.
+5. Waiting. A frame that neither passes through nor preempts waits in its buffer.
+6. No channel. A frame is known to have no channel at the capture edge k of its sequence beat at
+   its port, or of its last beat when it ends before its sequence beat. If it waits then, it is
+   dropped and never played. If it is playing then, it leaves the stream, and its last merged beat
+   is its latest beat that entered at or before k. If it holds the stream after passing through, it
+   keeps it to its last beat unless it is preempted. Apart from ``LINE_CUT``, a frame without a
+   channel is not counted in the arbiter counters.
+7. Errored waiting frame. A waiting frame whose last beat arrived with the FCS-error flag is never
+   played and is dropped without a count. Let the last beat be captured at edge x and the play be
+   due to start at edge e. If x <= e - P, the frame is dropped. If x >= e, the frame is playing
+   when the flag arrives and is played to its end. For e - P < x < e the order is free.
+8. Already received. A waiting frame with a channel whose sequence beat was captured at its port
+   at edge k is dropped at the first edge e, from k + 2 on, at which three things hold: its channel
+   is seeded, its number is marked received or older than the window (d <= -64), in the window as
+   left by the verdicts at edges up to e - 1 and by the mark clearings of last beats that entered
+   at e - 2 or before, and no frame judged new with the same channel and number has its last
+   merged beat at e - 1 or later. The frame is counted in ``LINE_DUPLICATE`` (marked) or
+   ``LINE_STALE`` (older) of its line, never enters the merged stream again and is not played at
+   e. A frame whose errored last beat was captured at e - 2 or before is dropped by rule 7 instead
+   and not counted. This drop reads the window and never changes it, so the window still takes at
+   most one verdict per edge.
+
+A frame dropped at its first beat for a full buffer (see `Buffers`_) takes no part in these rules.
+A one-beat frame (a runt) is never written into a buffer and never preempts. In dual-line mode it
+passes through when the stream is free and no frame of its line waits, and it is dropped otherwise.
+The frames of one line enter the merged stream in the order in which they arrived, apart from those
+that are dropped. Rule 8 keeps the copy of the line that does not lead out of the stream when its
+twin has already been accepted, so identical lines at the line rate never fill a buffer. With one
+line enabled, nothing waits and the stream is free at every first beat, so every frame passes
+through.
+
+The lead
+~~~~~~~~
+
+The lead names the leading line and is A after reset. It moves only on dual-line frames. Each line
+keeps the channel and number of its latest sequence beat captured at its port. For a frame with a
+channel, the block notes at its sequence beat at the port whether the channel was unseeded or the
+number was newer (d > 0) than the newest number as left by the verdicts up to and including that
+edge. When the frame's last beat is captured at its port at edge f without the FCS-error flag, the
+lead moves to the frame's line if the note says newer and the other line's latest sequence beat
+captured at or before edge f + 1 did not carry the same channel and number. The new lead holds from
+edge f + 2, and a first beat captured at f + 2 or later is decided with it. If both lines meet this
+condition at one edge, the lead stays where it is. ``LINE_STATUS.LEAD`` shows the lead.
+
+As a result, a line that keeps losing or corrupting datagrams does not keep the lead, and a line
+that only repeats what the other line already delivered never takes it.
+
+Latency with two lines
+~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that passes through has wait 0, and its records leave exactly L = 10 cycles after the
+capture edge of their trigger beat at their own port. A frame that is played from its buffer has a
+wait of at least P. Its records leave L plus the wait of the trigger beat after that capture edge,
+and its retract leaves 4 plus the wait of its last beat after its errored last beat at the port.
+The record's timestamp is the ``tuser`` of the first beat of the accepted copy at its own port.
+
+A frame waits only when it meets the other line's frame in the merged stream. With identical lines,
+whatever their skew, and no loss or corruption, every record leaves exactly L after its trigger
+beat on the port that delivered the accepted copy, as long as the lead stays on the line whose
+copies arrive first. A record can be delayed when one line delivers a datagram that the other lost
+or corrupted, and while the lead moves to the other line, because one scoring pipeline cannot take
+two new frames at once. ``LINE_DELAYED`` counts, per line, the frames judged new after being
+played. ``LONGEST_WAIT`` holds the largest wait, in cycles, of the sequence beat of such a frame.
+The wait never grows along a played frame, because it catches up with its port whenever the port
+pauses, down to a wait of P. The wait of the sequence beat therefore bounds the wait of every
+trigger beat of the frame. This limit of the dual-line mode is listed among the known issues.
+
+Buffers
+~~~~~~~
+
+Each line has a buffer of 256 beats and 4 frame places, used as a ring. Every frame that is taken,
+in either mode, is written into its line's buffer as it arrives, from its first beat until it is
+released. A frame is released at these edges:
+
+* a frame that passes through and is judged, at its verdict edge, whatever the verdict;
+* a frame that passes through and is never judged (single-line mode, no channel or no number), at
+  the edge after its last beat is captured;
+* a played frame, at the edge after its last merged beat, whatever the verdict, because its beats
+  are read from the buffer until then;
+* a holder preempted at edge t when it is already known to have no channel, at t + 1;
+* a waiting frame known to have no channel at edge k (rule 6), at k + 1;
+* a waiting frame whose errored last beat is captured at edge x (rule 7), at x + 2;
+* a waiting frame dropped at edge e by rule 8, at e;
+* a waiting frame that reaches its 97th beat at edge c, at c + 1;
+* a waiting frame of a line whose enable is cleared, at the edge after the write takes effect.
+
+A preempted frame is not released. The ring gives space back in arrival order only, so the used
+part of a buffer runs from the first beat of the oldest frame that is still held to the latest beat
+written, and it includes any released frame in between. At its first beat a frame needs 96 free
+beats (1,536 bytes) and a free frame place. If it finds fewer, it is dropped whole and counted in
+``LINE_OVERFLOW`` of its line, and it neither passes through nor waits. A first beat captured two
+edges or more after a release sees the space of the released frame free, and one captured at the
+release edge or before does not. In between the order is free.
+
+A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture of its 97th
+beat, once, and nothing more of it is written. If it waits then, it is dropped. If it passes
+through or is played, it leaves the merged stream after its 96th merged beat. When it was judged
+new, that beat ends it with the FCS-error flag, so its mark is cleared, its state updates are
+discarded, and its records due after that beat are suppressed or retracted as for any errored
+frame. A single-line frame is not limited.
+
+The buffers are sized for identical lines at the 25 Gb/s line rate, whatever their skew, loss or
+FCS errors. A duplicate copy holds the merged stream only up to its verdict, a whole datagram
+crosses the stream twice only when its first copy is corrupted, a waiting copy that ended with an
+FCS error is never played, and a waiting copy whose twin was accepted is dropped by rule 8 of
+`Merged stream`_ without being played. A single-line frame that passes through never overflows.
+
+Line health
+~~~~~~~~~~~
+
+Each enabled line has an idle timer. If ``IDLE_LIMIT`` is not 0 and no first beat of a frame is
+captured on the line for ``IDLE_LIMIT`` cycles, the line's ``DOWN`` bit in ``LINE_STATUS`` is set
+and the ``LINE_DOWN_A`` or ``LINE_DOWN_B`` interrupt is raised. The timer counts the edges since the
+latest first beat captured on the line, or since reset or the line became enabled. If that edge is
+f, ``DOWN`` is set at an edge from f + ``IDLE_LIMIT`` to f + ``IDLE_LIMIT`` + 2. A write of
+``IDLE_LIMIT`` does not restart the timer, and a limit written below the current count sets
+``DOWN`` within 2 edges of the write. The next first beat on the line clears ``DOWN`` within 2
+edges. A disabled line is
+not timed, and its ``DOWN`` bit reads 0. A down line still takes part in the merge as usual.
+
+Swaps with two lines
+~~~~~~~~~~~~~~~~~~~~
+
+Contexts and swaps work as in `Contexts`_. The first message accepted in the merged stream after
+the flip carries the new context, so a datagram judged duplicate or stale never takes it.
+
 Contexts
 --------
 
@@ -582,7 +866,7 @@ Register map
 
 All registers are 32 bits wide at 4-byte aligned byte addresses. Address bits 1:0 are ignored. A
 write needs ``wstrb`` = 0xF. The table lists every implemented address, and an access to any other
-address gets SLVERR. A read of ``CTX_ARM`` returns 0. `Responses`_ lists every SLVERR case.
+address gets SLVERR. A read of ``CTX_ARM`` or ``RESYNC`` returns 0. `Responses`_ lists every SLVERR case.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +895,8 @@ address gets SLVERR. A read of ``CTX_ARM`` returns 0. `Responses`_ lists every S
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - ``SWAPPED`` [0], ``ARM_FAILED`` [1], ``RETRACT`` [2], ``LOG_DROP`` [3]
+     - ``SWAPPED`` [0], ``ARM_FAILED`` [1], ``RETRACT`` [2], ``LOG_DROP`` [3], ``LINE_DOWN_A`` [4],
+       ``LINE_DOWN_B`` [5]
    * - 0x00014
      - ``IRQ_ENABLE``
      - RW
@@ -632,6 +917,42 @@ address gets SLVERR. A read of ``CTX_ARM`` returns 0. `Responses`_ lists every S
      - RW
      - 0x2
      - ``TYPE_OFFSET`` [3:0]
+   * - 0x00030
+     - ``LINE_CTRL``
+     - RW
+     - 0x1
+     - ``ENABLE_A`` [0], ``ENABLE_B`` [1]
+   * - 0x00034
+     - ``SEQUENCE_FIELD``
+     - RW
+     - 0
+     - ``OFFSET`` [7:0], ``WIDE`` [8] (0 four bytes, 1 eight bytes), ``BIG_ENDIAN`` [9]
+   * - 0x00038
+     - ``IDLE_LIMIT``
+     - RW
+     - 0
+     - idle limit in cycles [31:0], 0 turns the idle timers off
+   * - 0x0003C
+     - ``RESYNC``
+     - WO
+     - 
+     - one bit per channel [15:0]; a set bit unseeds the channel's window
+   * - 0x00040
+     - ``LINE_STATUS``
+     - RO
+     - 0
+     - ``DOWN_A`` [0], ``DOWN_B`` [1], ``LEAD`` [4] (0 line A, 1 line B), ``SEEDED`` [31:16] (one
+       bit per channel)
+   * - 0x00044
+     - ``LONGEST_WAIT``
+     - RW
+     - 0
+     - largest wait of a delayed frame in cycles [31:0]; a write of any value clears it
+   * - 0x00080 + 4k
+     - ``NEWEST[k]``
+     - RO
+     - 0
+     - low 32 bits of the newest accepted number of channel k, k = 0 to 15
    * - 0x00100 + 8k
      - ``FILTER[k].CFG``
      - RW
@@ -775,6 +1096,34 @@ a consistent 64-bit value.
    * - 20
      - ``LOG_DROPS``
      - records not copied to the log because its FIFO was full
+   * - 21 + 6x
+     - ``LINE_ACCEPTED``
+     - copies of line x judged new (x = 0 for line A, 1 for line B)
+   * - 22 + 6x
+     - ``LINE_DUPLICATE``
+     - copies of line x judged duplicate, and waiting copies of line x dropped because their number
+       was already received
+   * - 23 + 6x
+     - ``LINE_STALE``
+     - copies of line x judged stale, and waiting copies of line x dropped because their number was
+       older than the window
+   * - 24 + 6x
+     - ``LINE_OVERFLOW``
+     - dual-line frames of line x dropped because its buffer was full, and those that reached their
+       97th beat
+   * - 25 + 6x
+     - ``LINE_CUT``
+     - frames of line x preempted by the leading line after at least one of their beats entered the
+       merged stream
+   * - 26 + 6x
+     - ``LINE_DELAYED``
+     - frames of line x judged new after being played from the buffer
+   * - 33 + k
+     - ``LOST[k]``
+     - numbers of channel k that left its window without a copy accepted on either line
+
+The counters from 21 on count only dual-line frames (see `Second line`_). In single-line mode they
+stay unchanged.
 
 AXI4-Lite access
 ~~~~~~~~~~~~~~~~
@@ -817,8 +1166,8 @@ and a refused read returns 0.
      - SLVERR
    * - a write with ``wstrb`` other than 0xF, to any address
      - SLVERR
-   * - a write of a read-only register (``ID``, ``BUILD0``, ``BUILD1``, ``CTX_STATUS``,
-       ``CTX_SWAP_SEQ``, ``CTX_CRC_SEEN``, ``COUNTER[n]``)
+   * - a write of a read-only register (``ID``, ``BUILD0``, ``BUILD1``, ``LINE_STATUS``,
+       ``NEWEST[k]``, ``CTX_STATUS``, ``CTX_SWAP_SEQ``, ``CTX_CRC_SEEN``, ``COUNTER[n]``)
      - SLVERR
    * - while ``CTX_STATUS.STATE`` is not ``IDLE``: a read or write of ``SHADOW``, a write of
        ``CTX_CRC_EXPECT``, a write of ``CTX_ARM`` (a second ARM) whatever bit 0 holds
@@ -842,7 +1191,10 @@ Interrupt
 ---------
 
 ``IRQ_STATUS`` bits are set by their events (a swap completing, an ARM failing, a retract record,
-a dropped log copy) and cleared by writing 1. An event in the same cycle as the clearing write
+a dropped log copy, a line going down) and cleared by writing 1. ``LINE_DOWN_A`` and
+``LINE_DOWN_B`` are set when the ``DOWN`` bit of their line rises. Clearing the interrupt bit leaves
+``DOWN`` as it is, and the bit is set again only after the line has come back and gone down once
+more. An event in the same cycle as the clearing write
 leaves the bit set. ``irq`` is high while any enabled status bit is set.
 
 Requests that meet
@@ -872,3 +1224,61 @@ Requests that meet
      - the bit stays set
    * - record due and log FIFO full
      - the record still leaves on ``m_dec``; only the copy is dropped
+   * - first beats of both lines at one edge, stream free
+     - the leading line's frame passes through and the other waits
+   * - a first beat at the edge at which a waiting frame starts playing
+     - the play goes first and the new frame finds the stream held. It waits or, as a dual-line
+       frame of the leading line meeting a played frame of the other line, preempts the play, which
+       then had no beat in the stream and is not counted in ``LINE_CUT``.
+   * - a first beat in the edge after the stream became free, while an earlier frame of its own
+       line waits
+     - the new frame waits behind the earlier one
+   * - a first beat of the leading line at the sequence-beat edge of the other line's holder
+     - preemption, because the holder is not judged yet
+   * - a first beat of the leading line at the holder's verdict edge or later
+     - no preemption. A holder judged new keeps the stream and the new frame waits. A holder judged
+       duplicate or stale has already left, and the new frame meets a free stream.
+   * - a last beat that moves the lead, captured at edge f, and a first beat of either line at edge
+       f + 1 or earlier
+     - the first beat is decided with the old lead
+   * - ``RESYNC`` of channel k and a verdict of channel k at about the same time
+     - a write whose response is transferred at edge b unseeds the channel for every verdict at
+       edge b + 4 or later, and not for a verdict at or before the edge at which its data was
+       transferred. In between the order is free, and the verdict sees either the whole old window
+       or the unseeded channel.
+   * - ``RESYNC`` of channel k and the sequence beat at the port of a frame of channel k
+     - the lead note of that frame may see either window state
+   * - ``LINE_CTRL`` write during a frame on a line
+     - the frame is finished under the setting its line sampled at its first beat, and the new
+       setting applies from the line's next first beat, with the timing of `Lines and modes`_
+   * - ``LINE_CTRL`` write that clears the enable of a line with waiting frames
+     - the waiting frames are dropped without a count, and a frame of that line that holds the
+       stream continues to its end
+   * - ``LINE_CTRL`` write that enables the second line and a verdict at about the same time
+     - as for ``RESYNC`` of every channel
+   * - errored last beat of a copy judged new and the verdict of its twin
+     - never at one edge. The twin enters the stream only after the copy has left it, and is judged
+       with the mark already cleared, so it is new.
+   * - errored last beat of a waiting frame and the start of its play
+     - as given in rule 7 of `Merged stream`_
+   * - a waiting frame whose number is already received and the start of its play at one edge
+     - the drop of rule 8 of `Merged stream`_ goes first, and the frame is not played
+   * - the end of an accepted copy and the drop of its waiting twin
+     - the twin is dropped two edges after the last merged beat of the accepted copy at the
+       earliest, which is also the first edge at which it could be played. A copy that ended with
+       an FCS error has its mark cleared by then, so its twin is played and judged new.
+   * - last beats of both lines at one edge that would each move the lead
+     - the lead does not move
+   * - a first beat while the other line's frame holds the stream in single-line mode
+     - the new frame is in dual-line mode and waits, because a single-line frame is never
+       preempted
+   * - a played frame found to have no channel
+     - it leaves the stream as given in rule 6 of `Merged stream`_
+   * - buffer release and a first beat of that line
+     - as given in `Buffers`_
+   * - idle limit reached and a first beat of that line at the same edge
+     - the order is free. If ``DOWN`` is set, the first beat clears it within 2 edges.
+   * - ``LONGEST_WAIT`` write and a new largest wait at the same edge
+     - the order is free. The register holds 0 or the new wait afterwards.
+   * - read of ``NEWEST[k]`` or ``LINE_STATUS`` and a change of the same edge
+     - the read returns the value before or after the change

@@ -103,7 +103,7 @@ by the windows of the specification. A write that falls inside a window where th
 reported as a stimulus error, so the tests keep clear of those windows. The context of each message
 comes from ``CTX_SWAP_SEQ``, which the testbench reads after every flip.
 
-At the end of every traffic test the testbench reads all 21 counters (``LO`` then ``HI``) and
+At the end of every traffic test the testbench reads all 49 counters (``LO`` then ``HI``) and
 ``IRQ_STATUS`` and compares them with the model. ``LOG_DROPS`` is compared with the number of log
 copies that the scoreboard found missing, and ``SWAPS`` with the swaps the testbench made.
 
@@ -115,12 +115,41 @@ swapped, to a fresh model, rollbacks, refused), and L with its spread. A run fai
 is not confirmed at E + 4 or an accepted message has neither a record nor a counted drop, and
 ``make targets`` fails when a log lacks one of these lines.
 
+Two lines
+~~~~~~~~~
+
+A second instance of the stream driver drives ``s_axis_b`` with filler bytes from a source of its
+own, so line A's beats are the same whether or not line B runs. A two-line test places every copy
+at the edge that the generator chose, so the testbench knows each beat's capture edge on each
+port. The generator draws the datagrams once, puts each datagram's sequence number into its
+datagram header at the place that the feed option ``sequence_field`` gives (the value of
+``SEQUENCE_FIELD``), and schedules one copy per line at the 25 Gb/s line rate, the copy of line B
+a skew after line A's, with loss and FCS errors drawn per line. The feed option ``lines`` is the
+``LINE_CTRL`` value written before the traffic.
+
+After the traffic, the cycle-level merge model (``kw_merge`` in ``dv/tb/kw_merge.svh``) takes every
+frame of both ports with its capture edges, channel, sequence number and FCS flag, and the
+``LINE_CTRL``, ``RESYNC`` and ``IDLE_LIMIT`` writes, each from two edges after its response (one
+for ``IDLE_LIMIT``). It predicts which copies enter the merged stream and each beat's merged edge.
+The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
+not ignore, and processes the messages of the copies accepted into the merged stream, in merged
+order, at their merged edges. A record of a copy that did not wait is therefore due exactly L
+after its trigger beat at its port, one of a copy that waited L plus the wait of its trigger
+beat, and a retract 4 plus the wait of the errored last beat. The latency line counts only
+records that did not wait. The per-line counters and ``LOST`` come from the merge model, and
+``LINE_STATUS``, ``NEWEST[k]``, ``LONGEST_WAIT`` and the ``LINE_DOWN`` bits of ``IRQ_STATUS`` are
+compared with it at the end. ``LINE_STATUS`` is also read every 5 to 60 cycles during the traffic
+(except in ``ab_rate``), and a read that differs from the model at its response edge is replayed
+over its span, with ``DOWN`` allowed to change up to two edges either side of the model. A
+two-line run prints two more lines: the counters of each line, and the delayed frames, the longest
+wait and the records that left after a wait.
+
 Running
 -------
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 56 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 69 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -179,6 +208,12 @@ Types and descriptors that are not listed are disabled.
      - an ``INST_CAM`` commit during the next frame
    * - ``act FIRST LAST INDEX BUY SELL``
      - an ``INST_ACT`` write during the next frame
+   * - ``copy PORT START FCS TIMESTAMP HEXBYTES``
+     - one line's copy of a datagram in a two-line test, on line A (0) or B (1), whose first beat
+       is transferred START edges after the traffic starts
+   * - ``reg AT NAME INDEX VALUE``
+     - a write of ``LINE_CTRL``, ``RESYNC``, ``IDLE_LIMIT``, ``SEQUENCE_FIELD`` or
+       ``LONGEST_WAIT``, issued AT edges after the traffic starts
 
 A ``cam`` or ``act`` line belongs to the next ``frame`` line. The write is issued on AXI4-Lite when
 beat B of that frame (counted from 0) is transferred, and the testbench draws B from FIRST to LAST,
@@ -497,6 +532,58 @@ Tests
        slave sets. A short traffic run closes the test
      - a read or an ARM after a write's response sees the write, with the readback and shadow
        write paths of the register copies
+   * - ``ab_identical``
+     - identical lines at zero skew with line A leading, then line B ahead by more than a frame so
+       that it takes the lead, zero skew with line B leading, and constant skews of 3 and 11
+       cycles either way
+     - pass-through, duplicates cut at their verdict, every record exactly L after its trigger
+       beat on the port of the accepted copy
+   * - ``ab_lead_change``
+     - the skew changes sign every 2 to 6 datagrams, between 20 and 60 cycles, with small skews
+       between
+     - lead changes both ways, preempted and played frames, delayed records with their waits
+   * - ``ab_loss``
+     - a wandering skew of up to 30 cycles, 10% loss on each line, 4% on both, then 70 numbers of
+       one channel lost on both lines; two seeds
+     - ``LOST`` exact, delayed frames, ``LONGEST_WAIT``
+   * - ``ab_fcs_twin``
+     - FCS errors on the first copy while its twin waits in the buffer, with the twin lost, on both
+       copies, and on the twin after the first copy was accepted, on either line; update rules
+       limited to add and increment on four instruments with state-based features
+     - a held twin played after an errored first copy, ending good and errored; mark clearing
+   * - ``ab_error_burst``
+     - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
+     - no overflow and no loss on line B
+   * - ``ab_channels``
+     - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
+       older than the window, copies inside the window sent again, and a sequence reset of one
+       channel before and after a ``RESYNC`` write
+     - new, duplicate and stale on each line, wrap, seeding after ``RESYNC``, ``NEWEST``
+   * - ``ab_line_down``
+     - ``IDLE_LIMIT`` of 400 cycles, line B quiet past the limit and back, then line A, then both
+     - ``DOWN_A``, ``DOWN_B``, ``LINE_DOWN_A`` and ``LINE_DOWN_B`` in ``IRQ_STATUS`` and on
+       ``irq``, RW1C of each
+   * - ``ab_overflow``
+     - line A sends long frames back to back a few cycles ahead of line B, so that line B's
+       copies wait until its buffer is full, then a frame of more than 96 beats on line B alone
+     - ``OVERFLOW`` at a first beat and at the 97th beat
+   * - ``ab_enable``
+     - line A alone, both lines enabled between frames (which resyncs every channel), line B
+       alone, both again, line A alone
+     - single-line and dual-line frames on both lines, resync by ``LINE_CTRL``
+   * - ``ab_reset``
+     - reset with a frame in progress on both lines; a frame on each line and an ``ID`` read in
+       the first cycle after reset; the second-line registers at their reset values; then both
+       lines enabled again with wandering skew, loss and FCS errors
+     - reset of the arbiter in mid-traffic, first-cycle transfers on both ports
+   * - ``ab_swap``
+     - 20 swaps, a fresh model every eighth, under two-line traffic with wandering skew, loss and
+       FCS errors
+     - swap token on the first message accepted in the merged stream
+   * - ``ab_rate``
+     - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, skew wandering
+       within 12 cycles, 0.5% loss on each line; 4,000 beats per line in CI
+     - prints the delayed frames and the longest wait
 
 Targets
 -------
@@ -524,10 +611,14 @@ Targets
      - ``retract``
      - every errored frame
      - as in CI
+   * - Delayed frames with two lines at the line rate
+     - ``ab_rate``
+     - 4,000 beats per line
+     - 100,000 beats per line
 
 ``make targets`` runs every target at its full size from ``dv/tests/targets.txt``, on the shipped
-build and outside CI. That list holds the four tests of the table and ``random`` at seed 4, five
-runs in all, and the figures that each run measured are printed at the end.
+build and outside CI. That list holds the tests of the table and ``random`` at seed 4, six runs in
+all, and the figures that each run measured are printed at the end.
 
 Coverage
 --------
@@ -661,6 +752,22 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
    * - ``cg_record``
      - record kind, action and context id on ``m_dec``
      - monitor, each record
+   * - ``cg_line_verdict``
+     - each line crossed with not judged, new, duplicate and stale
+     - merge model, each dual-line frame
+   * - ``cg_line_merge``
+     - each line crossed with pass-through, played, preempted, delayed and overflow
+     - merge model, each dual-line frame
+   * - ``cg_lead_change``
+     - lead moved to line A, to line B
+     - merge model, each edge
+   * - ``cg_held_twin``
+     - a copy that waited while its twin, judged new, ended with an FCS error, then played and
+       ended good or errored
+     - merge model, each played copy judged new
+   * - ``cg_line_down``
+     - ``DOWN`` set on line A, on line B
+     - merge model, each two-line run
 
 Results
 ~~~~~~~

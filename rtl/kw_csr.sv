@@ -19,7 +19,10 @@ module kw_csr
     parameter type cnt_extract_t = logic,
     parameter type cnt_feature_t = logic,
     parameter type cnt_align_t = logic,
-    parameter type cnt_ctx_t = logic
+    parameter type cnt_ctx_t = logic,
+    parameter type acfg_t = logic,
+    parameter type arb_status_t = logic,
+    parameter type cnt_arbiter_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,13 +69,19 @@ module kw_csr
     output actq_t          act_query_o,
     input  actd_t          act_data_i,
 
+    // Line arbiter settings and status
+    output acfg_t       acfg_o,
+    input  arb_status_t arb_status_i,
+
     // Counter and interrupt events
-    input cnt_ingress_t count_ingress_i,
+    input cnt_ingress_t count_ingress_a_i,
+    input cnt_ingress_t count_ingress_b_i,
     input cnt_split_t   count_split_i,
     input cnt_extract_t count_extract_i,
     input cnt_feature_t count_feature_i,
     input cnt_align_t   count_align_i,
     input cnt_ctx_t     count_ctx_i,
+    input cnt_arbiter_t count_arbiter_i,
 
     output logic irq
 );
@@ -80,7 +89,8 @@ module kw_csr
   `include "kw_widths.svh"
 
   localparam int unsigned WordAddrWidth = AxilAddrWidth - 2;
-  localparam int unsigned IncrementWidth = 5;
+  // A lost-number counter can step by a whole 32-bit count in one cycle
+  localparam int unsigned IncrementWidth = 32;
   localparam int unsigned IrqWidth = IrqCount;
 
   // Word addresses of the decoded ranges
@@ -92,6 +102,14 @@ module kw_csr
   localparam logic [WordAddrWidth-1:0] WordFrameHeader = RegFrameHeader[AxilAddrWidth-1:2];
   localparam logic [WordAddrWidth-1:0] WordFrameLength = RegFrameLength[AxilAddrWidth-1:2];
   localparam logic [WordAddrWidth-1:0] WordTypeOffset = RegTypeOffset[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordLineCtrl = RegLineCtrl[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordSequenceField = RegSequenceField[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordIdleLimit = RegIdleLimit[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordResync = RegResync[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordLineStatus = RegLineStatus[AxilAddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] WordLongestWait = RegLongestWait[AxilAddrWidth-1:2];
+  localparam int unsigned NewestFirst = 32'(RegNewestBase);
+  localparam int unsigned NewestEnd = 32'(RegNewestBase) + 4 * CFG.filters;
   localparam int unsigned FilterFirst = 32'(RegFilterBase);
   localparam int unsigned FilterEnd = 32'(RegFilterBase) + 8 * CFG.filters;
   localparam int unsigned CtxFirst = 32'(RegCtxStatus);
@@ -114,6 +132,9 @@ module kw_csr
   localparam int unsigned CamClearBit = 2;
   localparam logic [AxilDataWidth-1:0] FrameLengthReset = 32'h0000_0300;
   localparam logic [3:0] TypeOffsetReset = 4'h2;
+  localparam logic [Lines-1:0] LineEnableReset = 2'b01;
+  localparam int unsigned LineStatusLead = 4;
+  localparam int unsigned LineStatusSeeded = 16;
 
   // Cycles from an INST_CAM query to the answer of kw_instcam
   localparam int unsigned CamReadLatency = 3;
@@ -146,21 +167,23 @@ module kw_csr
   logic  [      ScoreWidth-1:0] staging_buy;
 
   // Counters
-  logic  [  IncrementWidth-1:0] counter_increment  [CNT_COUNT];
-  logic  [    CounterWidth-1:0] counter_value      [CNT_COUNT];
+  logic  [  IncrementWidth-1:0] counter_increment    [CNT_COUNT];
+  logic  [    CounterWidth-1:0] counter_value        [CNT_COUNT];
   logic  [   AxilDataWidth-1:0] counter_snapshot;
 
   // Address decode
   logic  [   AxilAddrWidth-1:0] address;
   logic  [   WordAddrWidth-1:0] word_address;
   logic                         hit_filter;
+  logic                         hit_newest;
   logic                         hit_context;
   logic                         hit_counter;
   logic                         hit_cam;
   logic                         hit_act;
   logic  [FilterIndexWidth-1:0] filter_index;
+  logic  [FilterIndexWidth-1:0] newest_index;
   logic                         filter_group;
-  logic  [                 4:0] counter_index;
+  logic  [                 5:0] counter_index;
   logic                         counter_high;
   logic  [  InstIndexWidth-1:0] cam_index;
   logic  [                 1:0] cam_word;
@@ -178,6 +201,11 @@ module kw_csr
   logic                         write_frame_length;
   logic                         write_type_offset;
   logic                         write_filter;
+  logic                         write_line_ctrl;
+  logic                         write_sequence_field;
+  logic                         write_idle_limit;
+  logic                         write_resync;
+  logic                         write_longest_wait;
   logic                         commit_request;
 
   kw_axil_slave #(
@@ -213,6 +241,7 @@ module kw_csr
   assign word_address = request.address[AxilAddrWidth-1:2];
 
   assign hit_filter = (32'(address) >= FilterFirst) && (32'(address) < FilterEnd);
+  assign hit_newest = (32'(address) >= NewestFirst) && (32'(address) < NewestEnd);
   assign hit_context = ((32'(address) >= CtxFirst) && (32'(address) < CtxEnd))
       || ((32'(address) >= ShadowFirst) && (32'(address) < ShadowEnd));
   assign hit_counter = (32'(address) >= CounterFirst) && (32'(address) < CounterEnd);
@@ -222,7 +251,8 @@ module kw_csr
   // Every range base is aligned to the size of its range, so indices are plain address bits
   assign filter_index = address[3+:FilterIndexWidth];
   assign filter_group = address[2];
-  assign counter_index = address[7:3];
+  assign newest_index = address[2+:FilterIndexWidth];
+  assign counter_index = address[8:3];
   assign counter_high = address[2];
   assign cam_index = address[4+:InstIndexWidth];
   assign cam_word = address[3:2];
@@ -245,6 +275,8 @@ module kw_csr
         local_read_data[16]   = gcfg_o.filter[filter_index].group_enable;
         local_read_data[15:0] = gcfg_o.filter[filter_index].port;
       end
+    end else if (hit_newest) begin
+      local_read_data = arb_status_i.newest[newest_index];
     end else if (hit_counter) begin
       local_read_data = counter_high ? counter_snapshot
           : counter_value[counter_index][AxilDataWidth-1:0];
@@ -271,6 +303,20 @@ module kw_csr
           local_read_data[3:0]   = gcfg_o.length_offset;
         end
         WordTypeOffset:  local_read_data[3:0] = gcfg_o.type_offset;
+        WordLineCtrl:    local_read_data[Lines-1:0] = acfg_o.enable;
+        WordSequenceField: begin
+          local_read_data[9]   = acfg_o.sequence_big_endian;
+          local_read_data[8]   = acfg_o.sequence_wide;
+          local_read_data[7:0] = acfg_o.sequence_offset;
+        end
+        WordIdleLimit:   local_read_data = acfg_o.idle_limit;
+        WordResync:      ;
+        WordLineStatus: begin
+          local_read_data[LineStatusSeeded+:CFG.filters] = arb_status_i.seeded;
+          local_read_data[LineStatusLead] = arb_status_i.lead;
+          local_read_data[Lines-1:0] = arb_status_i.down;
+        end
+        WordLongestWait: local_read_data = arb_status_i.longest_wait;
         default:         local_read_hit = 1'b0;
       endcase
     end
@@ -283,10 +329,17 @@ module kw_csr
   assign write_frame_length = request_write && (word_address == WordFrameLength);
   assign write_type_offset = request_write && (word_address == WordTypeOffset);
   assign write_filter = request_write && hit_filter;
+  assign write_line_ctrl = request_write && (word_address == WordLineCtrl);
+  assign write_sequence_field = request_write && (word_address == WordSequenceField);
+  assign write_idle_limit = request_write && (word_address == WordIdleLimit);
+  assign write_resync = request_write && (word_address == WordResync);
+  assign write_longest_wait = request_write && (word_address == WordLongestWait);
   assign commit_request = request_write && hit_cam && (cam_word == CamFieldControl)
       && request.data[CamCommitBit];
   assign local_write_hit = write_irq_status || write_irq_enable || write_frame_header
-      || write_frame_length || write_type_offset || write_filter || (request_write && hit_cam)
+      || write_frame_length || write_type_offset || write_filter || write_line_ctrl
+      || write_sequence_field || write_idle_limit || write_resync || write_longest_wait
+      || (request_write && hit_cam)
       || (request_write && hit_act);
 
   // Execute requests and collect forwarded responses
@@ -457,6 +510,38 @@ module kw_csr
     end
   end
 
+  // Line arbiter settings. kw_arbiter itself unseeds every channel when the second line of two
+  // is enabled.
+  logic [CFG.filters-1:0] resync_next;
+
+  assign resync_next = write_resync ? request.data[CFG.filters-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acfg_o.enable              <= LineEnableReset;
+      acfg_o.sequence_offset     <= '0;
+      acfg_o.sequence_wide       <= 1'b0;
+      acfg_o.sequence_big_endian <= 1'b0;
+      acfg_o.idle_limit          <= '0;
+      acfg_o.resync              <= '0;
+      acfg_o.wait_clear          <= 1'b0;
+    end else begin
+      acfg_o.resync     <= resync_next;
+      acfg_o.wait_clear <= write_longest_wait;
+      if (write_line_ctrl) begin
+        acfg_o.enable <= request.data[Lines-1:0];
+      end
+      if (write_sequence_field) begin
+        acfg_o.sequence_big_endian <= request.data[9];
+        acfg_o.sequence_wide       <= request.data[8];
+        acfg_o.sequence_offset     <= request.data[7:0];
+      end
+      if (write_idle_limit) begin
+        acfg_o.idle_limit <= request.data;
+      end
+    end
+  end
+
   // Filter entries
   for (genvar k = 0; k < CFG.filters; k++) begin : g_filter
     always_ff @(posedge clk or negedge rst_n) begin
@@ -480,6 +565,8 @@ module kw_csr
   assign irq_event[IrqArmFailed] = count_ctx_i.arm_failed;
   assign irq_event[IrqRetract] = count_align_i.retract;
   assign irq_event[IrqLogDrop] = count_align_i.log_drop;
+  assign irq_event[IrqLineDownA] = count_arbiter_i.down[0];
+  assign irq_event[IrqLineDownB] = count_arbiter_i.down[1];
   assign irq_clear = write_irq_status ? request.data[IrqWidth-1:0] : '0;
   assign irq_status_next = (irq_status & ~irq_clear) | irq_event;
   assign irq_enable_next = write_irq_enable ? request.data[IrqWidth-1:0] : irq_enable;
@@ -496,30 +583,61 @@ module kw_csr
     end
   end
 
+  // Keep the frame ends of each line that the arbiter took
+  cnt_ingress_t ingress_a;
+  cnt_ingress_t ingress_b;
+
+  assign ingress_a = arb_status_i.ingress_taken[0] ? count_ingress_a_i : '0;
+  assign ingress_b = arb_status_i.ingress_taken[1] ? count_ingress_b_i : '0;
+
   // Counter increments
   always_comb begin
-    counter_increment                       = '{default: '0};
-    counter_increment[CNT_RX_FRAMES]        = IncrementWidth'(count_ingress_i.frame);
-    counter_increment[CNT_RX_DISCARDED]     = IncrementWidth'(count_ingress_i.discarded);
-    counter_increment[CNT_RX_FILTERED]      = IncrementWidth'(count_ingress_i.filtered);
-    counter_increment[CNT_RX_TRUNCATED]     = IncrementWidth'(count_ingress_i.truncated);
-    counter_increment[CNT_RX_FCS_ERRORS]    = IncrementWidth'(count_ingress_i.fcs_error);
-    counter_increment[CNT_MSG_ACCEPTED]     = IncrementWidth'(count_split_i.accepted);
-    counter_increment[CNT_MSG_REJECTED]     = IncrementWidth'(count_split_i.rejected);
-    counter_increment[CNT_DEC_PASS]         = IncrementWidth'(count_align_i.pass);
-    counter_increment[CNT_DEC_BUY]          = IncrementWidth'(count_align_i.buy);
-    counter_increment[CNT_DEC_SELL]         = IncrementWidth'(count_align_i.sell);
-    counter_increment[CNT_FLAGGED_PASS]     = IncrementWidth'(count_align_i.flagged);
-    counter_increment[CNT_DROP_NO_MODEL]    = IncrementWidth'(count_align_i.no_model);
-    counter_increment[CNT_DROP_UNKNOWN]     = IncrementWidth'(count_align_i.unknown_type);
-    counter_increment[CNT_DROP_NO_KEY]      = IncrementWidth'(count_align_i.no_key);
-    counter_increment[CNT_DROP_CAM_MISS]    = IncrementWidth'(count_align_i.cam_miss);
-    counter_increment[CNT_DROP_FCS]         = IncrementWidth'(count_align_i.fcs);
-    counter_increment[CNT_RETRACTS]         = IncrementWidth'(count_align_i.retract);
-    counter_increment[CNT_SWAPS]            = IncrementWidth'(count_ctx_i.swap);
-    counter_increment[CNT_FIELD_OVERFLOW]   = IncrementWidth'(count_extract_i.field_overflow);
+    counter_increment = '{default: '0};
+    counter_increment[CNT_RX_FRAMES]        = IncrementWidth'(ingress_a.frame) +
+        IncrementWidth'(ingress_b.frame);
+    counter_increment[CNT_RX_DISCARDED]     = IncrementWidth'(ingress_a.discarded) +
+        IncrementWidth'(ingress_b.discarded);
+    counter_increment[CNT_RX_FILTERED]      = IncrementWidth'(ingress_a.filtered) +
+        IncrementWidth'(ingress_b.filtered);
+    counter_increment[CNT_RX_TRUNCATED]     = IncrementWidth'(ingress_a.truncated) +
+        IncrementWidth'(ingress_b.truncated);
+    counter_increment[CNT_RX_FCS_ERRORS]    = IncrementWidth'(ingress_a.fcs_error) +
+        IncrementWidth'(ingress_b.fcs_error);
+    counter_increment[CNT_MSG_ACCEPTED] = IncrementWidth'(count_split_i.accepted);
+    counter_increment[CNT_MSG_REJECTED] = IncrementWidth'(count_split_i.rejected);
+    counter_increment[CNT_DEC_PASS] = IncrementWidth'(count_align_i.pass);
+    counter_increment[CNT_DEC_BUY] = IncrementWidth'(count_align_i.buy);
+    counter_increment[CNT_DEC_SELL] = IncrementWidth'(count_align_i.sell);
+    counter_increment[CNT_FLAGGED_PASS] = IncrementWidth'(count_align_i.flagged);
+    counter_increment[CNT_DROP_NO_MODEL] = IncrementWidth'(count_align_i.no_model);
+    counter_increment[CNT_DROP_UNKNOWN] = IncrementWidth'(count_align_i.unknown_type);
+    counter_increment[CNT_DROP_NO_KEY] = IncrementWidth'(count_align_i.no_key);
+    counter_increment[CNT_DROP_CAM_MISS] = IncrementWidth'(count_align_i.cam_miss);
+    counter_increment[CNT_DROP_FCS] = IncrementWidth'(count_align_i.fcs);
+    counter_increment[CNT_RETRACTS] = IncrementWidth'(count_align_i.retract);
+    counter_increment[CNT_SWAPS] = IncrementWidth'(count_ctx_i.swap);
+    counter_increment[CNT_FIELD_OVERFLOW] = IncrementWidth'(count_extract_i.field_overflow);
     counter_increment[CNT_FEATURE_OVERFLOW] = IncrementWidth'(count_feature_i.feature_overflow);
-    counter_increment[CNT_LOG_DROPS]        = IncrementWidth'(count_align_i.log_drop);
+    counter_increment[CNT_LOG_DROPS] = IncrementWidth'(count_align_i.log_drop);
+    for (int line = 0; line < Lines; line++) begin
+      counter_increment[CNT_LINE_ACCEPTED+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.accepted[line]);
+      counter_increment[CNT_LINE_DUPLICATE+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.duplicate[line]);
+      counter_increment[CNT_LINE_STALE+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.stale[line]);
+      counter_increment[CNT_LINE_OVERFLOW+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.overflow[line]);
+      counter_increment[CNT_LINE_CUT+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.cut[line]);
+      counter_increment[CNT_LINE_DELAYED+LineCounters*line] =
+          IncrementWidth'(count_arbiter_i.delayed[line]);
+    end
+    for (int channel = 0; channel < CFG.filters; channel++) begin
+      if (count_arbiter_i.lost && count_arbiter_i.lost_channel == FilterIndexWidth'(channel)) begin
+        counter_increment[CNT_LOST+channel] = count_arbiter_i.lost_count;
+      end
+    end
   end
 
   for (genvar n = 0; n < CNT_COUNT; n++) begin : g_counter

@@ -31,6 +31,8 @@ module kw_ingress
     output cnt_ingress_t count_o
 );
 
+  `include "kw_widths.svh"
+
   localparam int unsigned PositionWidth = $clog2(BeatBytes);
   localparam int unsigned CountWidth = PositionWidth + 1;
   localparam int unsigned BeatIndexWidth = 3;
@@ -126,6 +128,7 @@ module kw_ingress
   logic [                15:0] address_high_q;
   logic [     CFG.filters-1:0] group_match_q;
   logic                        filter_pass_q;
+  logic [FilterIndexWidth-1:0] channel_q;
   logic                        length_known_q;
   logic [ PayloadEndWidth-1:0] payload_end_q;
   logic                        live_q;
@@ -303,6 +306,16 @@ module kw_ingress
 
   assign filter_pass = |filter_hit;
 
+  // Lowest matching entry names the channel
+  logic [FilterIndexWidth-1:0] channel;
+
+  always_comb begin
+    channel = '0;
+    for (int k = CFG.filters - 1; k >= 0; k--) begin
+      if (filter_hit[k]) channel = FilterIndexWidth'(k);
+    end
+  end
+
   // Payload geometry
   logic [FrameOffsetWidth-1:0] payload_offset;
   logic                        start;
@@ -344,10 +357,12 @@ module kw_ingress
   // Datagram verdict, final from the beat after the payload start
   assign beat_o.valid = valid;
   assign beat_o.data = data_q;
+  assign beat_o.first = first;
   assign beat_o.last = last_q;
   assign beat_o.start = start;
   assign beat_o.start_position = start_position_q;
   assign beat_o.verdict = header_ok_q && filter_pass_q && checksum_ok;
+  assign beat_o.channel = channel_q;
   assign beat_o.tag = tag_q;
 
   // Payload end, the only part of the beat decoded in its capture cycle
@@ -418,6 +433,7 @@ module kw_ingress
       address_high_q <= '0;
       group_match_q  <= '0;
       filter_pass_q  <= 1'b0;
+      channel_q      <= '0;
       length_known_q <= 1'b0;
       payload_end_q  <= '0;
       live_q         <= 1'b0;
@@ -434,6 +450,7 @@ module kw_ingress
       group_match_q <= group_match;
       if (first) filter_pass_q <= 1'b0;
       else if (udp_here) filter_pass_q <= filter_pass;
+      if (udp_here) channel_q <= channel;
       length_known_q <= (!first && length_known_q) || udp_here;
       payload_end_q  <= end_next;
       live_q <= live && !finish;
@@ -531,6 +548,14 @@ module kw_ingress
   endproperty
   a_end_ahead :
   assert property (p_end_ahead);
+
+  property p_channel_matches;
+    @(posedge clk) disable iff (!rst_n)
+      valid && udp_here && filter_pass |-> filter_hit[channel] &&
+          (filter_hit & ~({CFG.filters{1'b1}} << channel)) == '0;
+  endproperty
+  a_channel_matches :
+  assert property (p_channel_matches);
 
   property p_ready_after_reset;
     @(posedge clk) disable iff (!rst_n) ready_q |=> s_axis_tready;

@@ -85,6 +85,17 @@ module kw_msgsplit
   assign message_length = distance_t'(length_field) + distance_t'(signed'(gcfg_i.length_adjust));
   assign message_end = message_length + distance_t'(open_start_q) - distance_t'(BeatBytes);
 
+  // A first beat starts a new frame whatever state the stream left. The previous frame of the
+  // merged stream can stop without its last beat when the line arbiter cuts it, and nothing of
+  // such a frame was accepted.
+  logic   restart;
+  logic   lookup;
+  phase_e phase;
+
+  assign restart = beat_i.valid && beat_i.first;
+  assign lookup  = lookup_q && !restart;
+  assign phase   = restart ? PHASE_IDLE : phase_q;
+
   // Acceptance at the first slot
   logic byte15_present;
   logic accept;
@@ -93,10 +104,10 @@ module kw_msgsplit
 
   assign byte15_present = !beat_end_i.finish ||
       {1'b0, open_start_q} <= {1'b0, beat_end_i.finish_position};
-  assign accept = beat_i.valid && lookup_q && beat_i.verdict &&
+  assign accept = beat_i.valid && lookup && beat_i.verdict &&
       count_q < CountWidth'(CFG.messages) && byte15_present &&
       message_length >= distance_t'(MinimumMessage);
-  assign reject_first = beat_i.valid && lookup_q && !accept;
+  assign reject_first = beat_i.valid && lookup && !accept;
   assign swap = ctx_i.model_valid && (!model_seen_q || ctx_i.active != last_context_q);
 
   // Boundary of the open unit (header or message) in this beat
@@ -108,13 +119,13 @@ module kw_msgsplit
     unit_live    = 1'b0;
     unit_message = 1'b0;
     unit_end     = '0;
-    if (lookup_q) begin
+    if (lookup) begin
       unit_live    = accept;
       unit_message = 1'b1;
       unit_end     = message_end;
-    end else if (phase_q != PHASE_IDLE) begin
+    end else if (phase != PHASE_IDLE) begin
       unit_live    = 1'b1;
-      unit_message = phase_q == PHASE_MESSAGE;
+      unit_message = phase == PHASE_MESSAGE;
       unit_end     = remaining_q;
     end else if (beat_i.start) begin
       unit_live = 1'b1;
@@ -140,11 +151,11 @@ module kw_msgsplit
   logic      [MessageOffsetWidth-1:0] slot_offset;
   logic      [MessageOffsetWidth-1:0] offset_next;
 
-  assign slot_valid = beat_i.valid && (accept || (!lookup_q && phase_q == PHASE_MESSAGE));
+  assign slot_valid = beat_i.valid && (accept || (!lookup && phase == PHASE_MESSAGE));
   assign slot_end = beat_end_i.finish && distance_t'(beat_end_i.finish_position) < unit_end ?
       distance_t'(beat_end_i.finish_position) : unit_end;
   assign slot_last = slot_valid && slot_end <= distance_t'(BeatBytes);
-  assign slot_offset = lookup_q ?
+  assign slot_offset = lookup ?
       MessageOffsetWidth'(BeatBytes) - MessageOffsetWidth'(open_start_q) : offset_q;
   assign offset_next = slot_offset > MaxOffset - MessageOffsetWidth'(BeatBytes) ? MaxOffset :
       slot_offset + MessageOffsetWidth'(BeatBytes);
@@ -231,6 +242,14 @@ module kw_msgsplit
     end
   end
 
+  // Track the frame of the merged stream to tell a cut frame from one that ended
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else if (beat_i.valid) open_q <= !beat_i.last;
+  end
+
   // Acceptance report and counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +265,9 @@ module kw_msgsplit
       reject_q            <= reject_first || remnant;
       count_o.accepted    <= accept;
       // The verdict of a datagram that ends in its first payload beat is final one cycle later.
-      count_o.rejected    <= reject_q && beat_i.verdict;
+      // A frame that was cut has no verdict of its own in the next beat, which belongs to the
+      // frame that replaced it.
+      count_o.rejected    <= reject_q && beat_i.verdict && !(restart && open_q);
     end
   end
 
@@ -254,7 +275,7 @@ module kw_msgsplit
 
   // Framing fields only; filters and the type offset belong to other units
   logic unused_config;
-  assign unused_config = ^{gcfg_i.filter, gcfg_i.type_offset, beat_i.last};
+  assign unused_config = ^{gcfg_i.filter, gcfg_i.type_offset, beat_i.channel};
 
   // Assertions
   property p_accept_at_lookup;
@@ -286,6 +307,14 @@ module kw_msgsplit
   endproperty
   a_one_rejection :
   assert property (p_one_rejection);
+
+  // Nothing of a frame that leaves the stream without its last beat was accepted
+  property p_cut_before_messages;
+    @(posedge clk) disable iff (!rst_n)
+      restart && open_q |-> !(phase_q == PHASE_MESSAGE && !lookup_q);
+  endproperty
+  a_cut_before_messages :
+  assert property (p_cut_before_messages);
 
   property p_idle_after_frame;
     @(posedge clk) disable iff (!rst_n) beat_i.valid && beat_i.last |=> phase_q == PHASE_IDLE;

@@ -25,6 +25,10 @@ package kw_pkg;
     // Comparators and CAM entries served by one register copy of a broadcast
     int unsigned comparator_group;
     int unsigned instrument_group;
+    // Second line: marks behind each channel's newest number, and each line's buffer
+    int unsigned sequence_window;
+    int unsigned line_buffer_beats;
+    int unsigned line_buffer_frames;
   } kw_cfg_t;
 
   // Shipped build
@@ -45,7 +49,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 16,
       comparator_group: 32,
-      instrument_group: 64
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
   };
 
   // Layout build for make pnr
@@ -66,7 +73,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 16,
       comparator_group: 32,
-      instrument_group: 64
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
   };
 
   // Reduced layout build for make pnr of the units that pass 40,000 cells at KW_CFG_PNR
@@ -88,7 +98,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 16,
       comparator_group: 32,
-      instrument_group: 64
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
   };
 
   // Reduced build for coverage and mutant runs
@@ -109,7 +122,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 16,
       comparator_group: 32,
-      instrument_group: 64
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
   };
 
   // Proof build
@@ -130,7 +146,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 2,
       comparator_group: 16,
-      instrument_group: 4
+      instrument_group: 4,
+      sequence_window: 8,
+      line_buffer_beats: 32,
+      line_buffer_frames: 2
   };
 
   // Fixed widths of the port protocol and record
@@ -243,6 +262,13 @@ package kw_pkg;
   localparam logic [17:0] RegFrameHeader = 18'h00020;
   localparam logic [17:0] RegFrameLength = 18'h00024;
   localparam logic [17:0] RegTypeOffset = 18'h00028;
+  localparam logic [17:0] RegLineCtrl = 18'h00030;
+  localparam logic [17:0] RegSequenceField = 18'h00034;
+  localparam logic [17:0] RegIdleLimit = 18'h00038;
+  localparam logic [17:0] RegResync = 18'h0003C;
+  localparam logic [17:0] RegLineStatus = 18'h00040;
+  localparam logic [17:0] RegLongestWait = 18'h00044;
+  localparam logic [17:0] RegNewestBase = 18'h00080;
   localparam logic [17:0] RegFilterBase = 18'h00100;
   localparam logic [17:0] RegCtxStatus = 18'h00200;
   localparam logic [17:0] RegCtxCrcExpect = 18'h00204;
@@ -278,7 +304,16 @@ package kw_pkg;
     CNT_FIELD_OVERFLOW   = 18,
     CNT_FEATURE_OVERFLOW = 19,
     CNT_LOG_DROPS        = 20,
-    CNT_COUNT            = 21
+    // Per line, line A at these indices and line B six above
+    CNT_LINE_ACCEPTED    = 21,
+    CNT_LINE_DUPLICATE   = 22,
+    CNT_LINE_STALE       = 23,
+    CNT_LINE_OVERFLOW    = 24,
+    CNT_LINE_CUT         = 25,
+    CNT_LINE_DELAYED     = 26,
+    // Per channel, channel k at CNT_LOST + k
+    CNT_LOST             = 33,
+    CNT_COUNT            = 49
   } kw_counter_e;
 
   // Interrupt status bits
@@ -286,7 +321,13 @@ package kw_pkg;
   localparam int unsigned IrqArmFailed = 1;
   localparam int unsigned IrqRetract = 2;
   localparam int unsigned IrqLogDrop = 3;
-  localparam int unsigned IrqCount = 4;
+  localparam int unsigned IrqLineDownA = 4;
+  localparam int unsigned IrqLineDownB = 5;
+  localparam int unsigned IrqCount = 6;
+
+  // Counters of one line, and the offset of line B's
+  localparam int unsigned LineCounters = 6;
+  localparam int unsigned Lines = 2;
 
   /* verilator lint_on UNUSEDPARAM */
 

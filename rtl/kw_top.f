@@ -6,6 +6,10 @@ rtl/kw_count_ones.sv
 rtl/kw_decode.sv
 rtl/kw_mux.sv
 rtl/kw_ingress.sv
+rtl/kw_arbiter_sequence.sv
+rtl/kw_arbiter_window.sv
+rtl/kw_arbiter_line.sv
+rtl/kw_arbiter.sv
 rtl/kw_msgsplit.sv
 rtl/kw_extract_table.sv
 rtl/kw_extract.sv

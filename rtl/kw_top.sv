@@ -12,13 +12,21 @@ module kw_top
     input logic clk,
     input logic rst_n,
 
-    // Frames from the MAC
+    // Frames from the MAC of line A
     input  logic                      s_axis_tvalid,
     output logic                      s_axis_tready,
     input  logic [     DataWidth-1:0] s_axis_tdata,
     input  logic [     BeatBytes-1:0] s_axis_tkeep,
     input  logic                      s_axis_tlast,
     input  logic [TimestampWidth-1:0] s_axis_tuser,
+
+    // Frames from the MAC of line B
+    input  logic                      s_axis_b_tvalid,
+    output logic                      s_axis_b_tready,
+    input  logic [     DataWidth-1:0] s_axis_b_tdata,
+    input  logic [     BeatBytes-1:0] s_axis_b_tkeep,
+    input  logic                      s_axis_b_tlast,
+    input  logic [TimestampWidth-1:0] s_axis_b_tuser,
 
     // Decisions
     output logic                   m_dec_valid,
@@ -67,7 +75,11 @@ module kw_top
 
   // Configuration and control nets
   gcfg_t           global_config;
+  gcfg_t           frame_config_a;
+  gcfg_t           frame_config_b;
   gcfg_t           frame_config;
+  acfg_t           arbiter_config;
+  arb_status_t     arbiter_status;
   ctxs_t           context_state;
   acc_t            accept;
   ret_t            retire;
@@ -91,7 +103,13 @@ module kw_top
   actq_t           act_query;
   actd_t           act_data;
 
-  // Datapath nets
+  // Datapath nets, per line and merged
+  beat_t           payload_beat_a;
+  beat_end_t       payload_end_a;
+  frame_t          frame_status_a;
+  beat_t           payload_beat_b;
+  beat_end_t       payload_end_b;
+  frame_t          frame_status_b;
   beat_t           payload_beat;
   beat_end_t       payload_end;
   frame_t          frame_status;
@@ -117,13 +135,16 @@ module kw_top
   score_t          score;
 
   // Counter events
-  cnt_ingress_t    count_ingress;
+  cnt_ingress_t    count_ingress_a;
+  cnt_ingress_t    count_ingress_b;
+  cnt_arbiter_t    count_arbiter;
   cnt_split_t      count_split;
   cnt_extract_t    count_extract;
   cnt_feature_t    count_feature;
   cnt_align_t      count_align;
   cnt_ctx_t        count_ctx;
 
+  // One ingress per line, sharing the filter table
   kw_ingress #(
       .CFG          (CFG),
       .gcfg_t       (gcfg_t),
@@ -131,7 +152,7 @@ module kw_top
       .beat_end_t   (beat_end_t),
       .frame_t      (frame_t),
       .cnt_ingress_t(cnt_ingress_t)
-  ) u_ingress (
+  ) u_ingress_a (
       .clk          (clk),
       .rst_n        (reset_n),
       .s_axis_tvalid(s_axis_tvalid),
@@ -141,11 +162,65 @@ module kw_top
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
       .gcfg_i       (global_config),
-      .gcfg_o       (frame_config),
-      .beat_o       (payload_beat),
-      .beat_end_o   (payload_end),
-      .frame_o      (frame_status),
-      .count_o      (count_ingress)
+      .gcfg_o       (frame_config_a),
+      .beat_o       (payload_beat_a),
+      .beat_end_o   (payload_end_a),
+      .frame_o      (frame_status_a),
+      .count_o      (count_ingress_a)
+  );
+
+  kw_ingress #(
+      .CFG          (CFG),
+      .gcfg_t       (gcfg_t),
+      .beat_t       (beat_t),
+      .beat_end_t   (beat_end_t),
+      .frame_t      (frame_t),
+      .cnt_ingress_t(cnt_ingress_t)
+  ) u_ingress_b (
+      .clk          (clk),
+      .rst_n        (reset_n),
+      .s_axis_tvalid(s_axis_b_tvalid),
+      .s_axis_tready(s_axis_b_tready),
+      .s_axis_tdata (s_axis_b_tdata),
+      .s_axis_tkeep (s_axis_b_tkeep),
+      .s_axis_tlast (s_axis_b_tlast),
+      .s_axis_tuser (s_axis_b_tuser),
+      .gcfg_i       (global_config),
+      .gcfg_o       (frame_config_b),
+      .beat_o       (payload_beat_b),
+      .beat_end_o   (payload_end_b),
+      .frame_o      (frame_status_b),
+      .count_o      (count_ingress_b)
+  );
+
+  // Merge the lines into one stream
+  kw_arbiter #(
+      .CFG          (CFG),
+      .gcfg_t       (gcfg_t),
+      .beat_t       (beat_t),
+      .beat_end_t   (beat_end_t),
+      .frame_t      (frame_t),
+      .acfg_t       (acfg_t),
+      .arb_status_t (arb_status_t),
+      .cnt_arbiter_t(cnt_arbiter_t)
+  ) u_arbiter (
+      .clk         (clk),
+      .rst_n       (reset_n),
+      .gcfg_a_i    (frame_config_a),
+      .beat_a_i    (payload_beat_a),
+      .beat_end_a_i(payload_end_a),
+      .frame_a_i   (frame_status_a),
+      .gcfg_b_i    (frame_config_b),
+      .beat_b_i    (payload_beat_b),
+      .beat_end_b_i(payload_end_b),
+      .frame_b_i   (frame_status_b),
+      .acfg_i      (arbiter_config),
+      .gcfg_o      (frame_config),
+      .beat_o      (payload_beat),
+      .beat_end_o  (payload_end),
+      .frame_o     (frame_status),
+      .status_o    (arbiter_status),
+      .count_o     (count_arbiter)
   );
 
   kw_msgsplit #(
@@ -437,46 +512,53 @@ module kw_top
       .cnt_extract_t  (cnt_extract_t),
       .cnt_feature_t  (cnt_feature_t),
       .cnt_align_t    (cnt_align_t),
-      .cnt_ctx_t      (cnt_ctx_t)
+      .cnt_ctx_t      (cnt_ctx_t),
+      .acfg_t         (acfg_t),
+      .arb_status_t   (arb_status_t),
+      .cnt_arbiter_t  (cnt_arbiter_t)
   ) u_csr (
-      .clk            (clk),
-      .rst_n          (reset_n),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .gcfg_o         (global_config),
-      .ctx_reg_o      (context_request),
-      .ctx_reg_i      (context_response),
-      .commit_o       (cam_commit),
-      .cam_commit_o   (cam_commit_copies),
-      .cam_query_o    (cam_query),
-      .cam_data_i     (cam_data),
-      .act_write_o    (act_write),
-      .act_query_o    (act_query),
-      .act_data_i     (act_data),
-      .count_ingress_i(count_ingress),
-      .count_split_i  (count_split),
-      .count_extract_i(count_extract),
-      .count_feature_i(count_feature),
-      .count_align_i  (count_align),
-      .count_ctx_i    (count_ctx),
-      .irq            (irq)
+      .clk              (clk),
+      .rst_n            (reset_n),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .gcfg_o           (global_config),
+      .ctx_reg_o        (context_request),
+      .ctx_reg_i        (context_response),
+      .commit_o         (cam_commit),
+      .cam_commit_o     (cam_commit_copies),
+      .cam_query_o      (cam_query),
+      .cam_data_i       (cam_data),
+      .act_write_o      (act_write),
+      .act_query_o      (act_query),
+      .act_data_i       (act_data),
+      .acfg_o           (arbiter_config),
+      .arb_status_i     (arbiter_status),
+      .count_ingress_a_i(count_ingress_a),
+      .count_ingress_b_i(count_ingress_b),
+      .count_split_i    (count_split),
+      .count_extract_i  (count_extract),
+      .count_feature_i  (count_feature),
+      .count_align_i    (count_align),
+      .count_ctx_i      (count_ctx),
+      .count_arbiter_i  (count_arbiter),
+      .irq              (irq)
   );
 
   // Assertions
@@ -485,6 +567,9 @@ module kw_top
   // of a reset, because a power-on reset only reaches the flops at the first edge.
   assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axis_tready)
   else $error("kw_top: s_axis_tready high in reset");
+
+  assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axis_b_tready)
+  else $error("kw_top: s_axis_b_tready high in reset");
 
   assert property (@(posedge clk) !reset_n ##1 !reset_n |-> !s_axil_awready)
   else $error("kw_top: s_axil_awready high in reset");
@@ -511,12 +596,13 @@ module kw_top
   else $error("kw_top: irq high in reset");
 
   // The ready signals rise together, at the first edge after the internal reset is released
-  assert property (@(posedge clk) !reset_n ##1 reset_n |-> !s_axis_tready && !s_axil_awready
-                   && !s_axil_wready && !s_axil_arready)
+  assert property (@(posedge clk) !reset_n ##1 reset_n |-> !s_axis_tready && !s_axis_b_tready
+                   && !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("kw_top: a port opened before the first edge out of reset");
 
   assert property (@(posedge clk) !reset_n ##1 reset_n ##1 reset_n
-                   |-> s_axis_tready && s_axil_awready && s_axil_wready && s_axil_arready)
+                   |-> s_axis_tready && s_axis_b_tready && s_axil_awready && s_axil_wready
+                   && s_axil_arready)
   else $error("kw_top: a port still closed one edge after reset");
 
 endmodule

@@ -274,3 +274,38 @@ typedef struct packed {
   logic swapped;
   logic arm_failed;
 } cnt_ctx_t;
+
+// Second line: arbiter settings, kw_csr to kw_arbiter
+typedef struct packed {
+  logic [kw_pkg::Lines-1:0] enable;
+  logic [7:0]               sequence_offset;
+  logic                     sequence_wide;
+  logic                     sequence_big_endian;
+  logic [31:0]              idle_limit;
+  logic [CFG.filters-1:0]   resync;
+  logic                     wait_clear;
+} acfg_t;
+
+// Arbiter status, kw_arbiter to kw_csr
+typedef struct packed {
+  logic [kw_pkg::Lines-1:0]          down;
+  logic                              lead;
+  logic [CFG.filters-1:0]            seeded;
+  logic [CFG.filters-1:0][31:0]      newest;
+  logic [31:0]                       longest_wait;
+  logic [kw_pkg::Lines-1:0]          ingress_taken;
+} arb_status_t;
+
+// Arbiter counter events, one bit per line, and the numbers lost by the one verdict of a cycle
+typedef struct packed {
+  logic [kw_pkg::Lines-1:0]    accepted;
+  logic [kw_pkg::Lines-1:0]    duplicate;
+  logic [kw_pkg::Lines-1:0]    stale;
+  logic [kw_pkg::Lines-1:0]    overflow;
+  logic [kw_pkg::Lines-1:0]    cut;
+  logic [kw_pkg::Lines-1:0]    delayed;
+  logic                        lost;
+  logic [FilterIndexWidth-1:0] lost_channel;
+  logic [31:0]                 lost_count;
+  logic [kw_pkg::Lines-1:0]    down;
+} cnt_arbiter_t;

@@ -4,10 +4,12 @@
 typedef struct packed {
   logic                         valid;
   logic [kw_pkg::DataWidth-1:0] data;
+  logic                         first;
   logic                         last;
   logic                         start;
   logic [3:0]                   start_position;
   logic                         verdict;
+  logic [FilterIndexWidth-1:0]  channel;
   logic [kw_pkg::TagWidth-1:0]  tag;
 } beat_t;
 

@@ -6,9 +6,9 @@ set build $::env(KW_BUILD)
 set output $::env(KW_OUTPUT)
 set memory_lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 
-# kw_front is the three front-end units together, so that the paths through beat_t and split_t
-# are timed whole
-set front_units {kw_ingress kw_msgsplit kw_extract}
+# kw_front is the front-end units together, both lines' kw_ingress and the line arbiter included,
+# so that the paths through beat_t and split_t are timed whole
+set front_units {kw_ingress kw_arbiter kw_msgsplit kw_extract}
 set kept [expr {$unit eq "kw_front" ? $front_units : [list $unit]}]
 
 # Replace every other unit with an empty module of the same header, which keeps the elaboration
@@ -51,18 +51,23 @@ read_liberty -lib $memory_lib
 read_slang -I rtl {*}$sources --top kw_top -D KW_BUILD=$build -D KW_RAM_MACRO \
   --keep-hierarchy --ignore-assertions --unroll-limit 100000
 
-# Find the instance of each kept unit
+# Find the instances of each kept unit. The two kw_ingress instances are alike, so a unit on its
+# own is taken from its first instance.
 set modules {}
+set found {}
 foreach line [split [tee -q -s result.string ls] "\n"] {
   set name [string trim $line]
   foreach kept_unit $kept {
     if {[string match "${kept_unit}\$kw_top.*" $name]} {
-      lappend modules $name
+      if {$unit eq "kw_front" || [lsearch -exact $found $kept_unit] < 0} {
+        lappend modules $name
+      }
+      lappend found $kept_unit
     }
   }
 }
-if {[llength $modules] != [llength $kept]} {
-  puts "extract: expected one instance each of $kept in kw_top, found [llength $modules]"
+if {[llength [lsort -unique $found]] != [llength $kept]} {
+  puts "extract: expected an instance of each of $kept in kw_top, found [lsort -unique $found]"
   exit 1
 }
 

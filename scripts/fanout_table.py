@@ -10,7 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 SHIPPED = "KW_CFG"
-FRONT_UNITS = {"kw_ingress", "kw_msgsplit", "kw_extract"}
+FRONT_UNITS = {"kw_ingress", "kw_arbiter", "kw_msgsplit", "kw_extract"}
 SHOWN_SOURCES = 4
 SHOWN_ROWS = 20
 

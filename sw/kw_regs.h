@@ -12,6 +12,13 @@
 #define KW_FRAME_HDR         0x00020u
 #define KW_FRAME_LEN         0x00024u
 #define KW_TYPE_OFFSET       0x00028u
+#define KW_LINE_CTRL         0x00030u
+#define KW_SEQUENCE_FIELD    0x00034u
+#define KW_IDLE_LIMIT        0x00038u
+#define KW_RESYNC            0x0003Cu
+#define KW_LINE_STATUS       0x00040u
+#define KW_LONGEST_WAIT      0x00044u
+#define KW_NEWEST(k)         (0x00080u + 4u * (unsigned)(k))
 #define KW_FILTER_CFG(k)     (0x00100u + 8u * (unsigned)(k))
 #define KW_FILTER_GROUP(k)   (0x00104u + 8u * (unsigned)(k))
 #define KW_CTX_STATUS        0x00200u
@@ -35,12 +42,33 @@
 #define KW_IRQ_ARM_FAILED    (1u << 1)
 #define KW_IRQ_RETRACT       (1u << 2)
 #define KW_IRQ_LOG_DROP      (1u << 3)
+#define KW_IRQ_LINE_DOWN_A   (1u << 4)
+#define KW_IRQ_LINE_DOWN_B   (1u << 5)
 
 /* FRAME_LEN fields */
 #define KW_FRAME_LEN_OFFSET(x)  ((unsigned)(x) & 0xFu)
 #define KW_FRAME_LEN_WIDE       (1u << 8)
 #define KW_FRAME_LEN_BIG_ENDIAN (1u << 9)
 #define KW_FRAME_LEN_ADJUST(x)  (((unsigned)(x) & 0xFFFFu) << 16)
+
+/* LINE_CTRL fields */
+#define KW_LINE_ENABLE_A        (1u << 0)
+#define KW_LINE_ENABLE_B        (1u << 1)
+
+/* SEQUENCE_FIELD fields */
+#define KW_SEQUENCE_OFFSET(x)   ((unsigned)(x) & 0xFFu)
+#define KW_SEQUENCE_WIDE        (1u << 8)
+#define KW_SEQUENCE_BIG_ENDIAN  (1u << 9)
+
+/* RESYNC fields, one bit per channel */
+#define KW_RESYNC_CHANNEL(k)    (1u << ((unsigned)(k) & 0xFu))
+#define KW_RESYNC_ALL           0xFFFFu
+
+/* LINE_STATUS fields */
+#define KW_LINE_DOWN_A          (1u << 0)
+#define KW_LINE_DOWN_B          (1u << 1)
+#define KW_LINE_LEAD_B          (1u << 4)
+#define KW_LINE_SEEDED(s)       (((unsigned)(s) >> 16) & 0xFFFFu)
 
 /* FILTER_CFG fields */
 #define KW_FILTER_ENABLE        (1u << 31)
@@ -92,8 +120,20 @@ enum kw_counter {
   KW_CNT_FIELD_OVERFLOW = 18,
   KW_CNT_FEATURE_OVERFLOW = 19,
   KW_CNT_LOG_DROPS = 20,
-  KW_CNT_COUNT = 21
+  KW_CNT_LINE_ACCEPTED = 21,
+  KW_CNT_LINE_DUPLICATE = 22,
+  KW_CNT_LINE_STALE = 23,
+  KW_CNT_LINE_OVERFLOW = 24,
+  KW_CNT_LINE_CUT = 25,
+  KW_CNT_LINE_DELAYED = 26,
+  KW_CNT_LOST = 33,
+  KW_CNT_COUNT = 49
 };
+
+/* Line counters: line 0 is A, line 1 is B */
+#define KW_LINE_COUNTERS        6u
+#define KW_CNT_LINE(line, c)    ((unsigned)(c) + KW_LINE_COUNTERS * (unsigned)(line))
+#define KW_CNT_LOST_CHANNEL(k)  ((unsigned)KW_CNT_LOST + (unsigned)(k))
 
 /* Context image (word addresses within SHADOW) */
 #define KW_IMG_WORDS            6144u

@@ -86,13 +86,21 @@ kw_budget score_o* out 900
 kw_budget score_i* in [expr {$clock_period - 900}]
 
 # The payload end of kw_ingress is decoded from its capture flops in the capture cycle and drives
-# the acceptance and slot logic of kw_msgsplit. Before placement kw_ingress needs about 820 ps for
-# it and kw_msgsplit about 570 ps after it, so the period is split 1,400 to 1,380. Every other field
-# of the beat leaves a register, through at most the gate with the beat's valid, and so does every
-# field of the message map except the current beat, which passes through kw_msgsplit without logic.
-# beat_t and split_t therefore keep the registered boundary.
-kw_budget beat_end_o* out 1380
-kw_budget beat_end_i* in 1400
+# the acceptance and slot logic of kw_msgsplit through the line select of kw_arbiter. Before
+# placement kw_ingress needs about 820 ps for it and kw_msgsplit about 570 ps after it. kw_ingress
+# keeps its 1,400 ps, kw_arbiter gets 300 ps for the two-way select and its route, and kw_msgsplit
+# the remaining 1,080 ps. Every other field of the beat leaves a register, through at most the gate
+# with the beat's valid and the line select, and so does every field of the message map except the
+# current beat, which passes through kw_msgsplit without logic. beat_t and split_t therefore keep
+# the registered boundary.
+if {[current_design] eq "kw_arbiter"} {
+  kw_budget beat_end_o* out 1080
+} else {
+  kw_budget beat_end_o* out 1380
+}
+kw_budget beat_end_a_i* in 1400
+kw_budget beat_end_b_i* in 1400
+kw_budget beat_end_i* in 1700
 
 # Reset
 # At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release
@@ -112,7 +120,7 @@ set_driving_cell -lib_cell INVx1_ASAP7_75t_R -pin Y $inputs
 # for, so the consumer takes a sized driver (BUFx4f) rather than the x1 gate of the unsized netlist
 # (AO21x1 in all four producers). With AO21x1 the 20 RAM tiles on ram_read_i of kw_state are
 # driven unbuffered, which no layout leaves.
-foreach pattern {beat_end_i* ram_read_i* dirs_i* score_i*} {
+foreach pattern {beat_end_i* beat_end_a_i* beat_end_b_i* ram_read_i* dirs_i* score_i*} {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports]} {
     set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R -pin Y $ports
@@ -147,16 +155,26 @@ proc kw_load {units pattern femtofarads} {
 
 # Top-level outputs, each captured by one register of the MAC, the AXI4-Lite master, the interrupt
 # controller or the order-entry logic (the data input of DFFHQNx1)
-kw_load * {s_axis_tready m_dec_* m_log_tvalid m_log_tdata* m_log_tlast} 0.5
+kw_load * {s_axis_tready s_axis_b_tready m_dec_* m_log_tvalid m_log_tdata* m_log_tlast} 0.5
 kw_load * {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready} 0.5
 kw_load * {s_axil_rvalid s_axil_rdata* s_axil_rresp* irq} 0.5
 
 # kw_ingress
-kw_load kw_ingress gcfg_o* 6.5        ;# gcfg_i of kw_msgsplit (4.3) and kw_extract (2.2)
-kw_load kw_ingress beat_o* 4.0        ;# beat_i of kw_msgsplit
-kw_load kw_ingress beat_end_o* 4.4    ;# beat_end_i of kw_msgsplit
-kw_load kw_ingress frame_o* 11.6      ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated from its 16 tag compares, not measured)
-kw_load kw_ingress count_o* 2.9       ;# count_ingress_i of kw_csr
+# The outputs of kw_ingress and kw_arbiter that face each other have no fan-out data yet. Until
+# make fanout has figures with kw_arbiter, each takes the figure of the single-line net that it
+# replaces.
+kw_load kw_ingress gcfg_o* 6.5        ;# gcfg_a_i or gcfg_b_i of kw_arbiter
+kw_load kw_ingress beat_o* 4.0        ;# beat_a_i or beat_b_i of kw_arbiter
+kw_load kw_ingress beat_end_o* 4.4    ;# beat_end_a_i or beat_end_b_i of kw_arbiter
+kw_load kw_ingress frame_o* 3.6       ;# frame_a_i or frame_b_i of kw_arbiter
+kw_load kw_ingress count_o* 2.9       ;# count_ingress_a_i or count_ingress_b_i of kw_csr
+
+# kw_arbiter
+kw_load kw_arbiter gcfg_o* 6.5        ;# gcfg_i of kw_msgsplit (4.3) and kw_extract (2.2)
+kw_load kw_arbiter beat_o* 4.0        ;# beat_i of kw_msgsplit
+kw_load kw_arbiter beat_end_o* 4.4    ;# beat_end_i of kw_msgsplit
+kw_load kw_arbiter frame_o* 11.6      ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated from its 16 tag compares, not measured)
+kw_load kw_arbiter {status_o* count_o*} 2.9 ;# arb_status_i and count_arbiter_i of kw_csr
 
 # kw_msgsplit
 kw_load kw_msgsplit split_o* 6.1      ;# split_i of kw_extract
@@ -224,7 +242,8 @@ kw_load kw_ctx reg_o* 2.0             ;# ctx_reg_i of kw_csr
 kw_load kw_ctx count_o* 1.9           ;# count_ctx_i of kw_csr
 
 # kw_csr
-kw_load kw_csr gcfg_o* 1.0            ;# gcfg_i of kw_ingress (0.5) and kw_ctx (0.5)
+kw_load kw_csr gcfg_o* 1.5            ;# gcfg_i of both kw_ingress (0.5 each) and kw_ctx (0.5)
+kw_load kw_csr acfg_o* 1.0            ;# acfg_i of kw_arbiter, no fan-out data yet
 kw_load kw_csr ctx_reg_o* 3.6         ;# reg_i of kw_ctx
 kw_load kw_csr commit_o* 3.8          ;# commit_i of kw_state
 kw_load kw_csr cam_commit_o* 5.0      ;# commit_i of one group of 64 CAM entries
@@ -232,8 +251,8 @@ kw_load kw_csr cam_query_o* 2.6       ;# query_i of kw_instcam
 kw_load kw_csr act_write_o* 20.0      ;# act_write_i of kw_state, with the write pins of 2 RAM tiles
 kw_load kw_csr act_query_o* 10.0      ;# act_query_i of kw_state, with the read pins of 2 RAM tiles
 
-# kw_front, the three front-end units synthesized together, whose ports are nets of kw_top
-kw_load kw_front frame_status* 11.6   ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated as above)
+# kw_front, the front-end units synthesized together, whose ports are nets of kw_top
+kw_load kw_front frame_status* 11.6   ;# frame_i of kw_align (3.6) and kw_state (8.0, estimated from its 16 tag compares, not measured)
 kw_load kw_front accept* 1.8          ;# accept_i of kw_ctx
 kw_load kw_front slot_extract* 11.6   ;# slot_i of kw_instcam, slot_early_i of kw_feature
 kw_load kw_front key_request* 4.2     ;# key_i of one group of CAM entries
@@ -241,6 +260,7 @@ kw_load kw_front lane_select* 2.4     ;# select_i of kw_feature
 kw_load kw_front field_lanes* 12.0    ;# field_i of kw_state and kw_feature
 kw_load kw_front readback_extract* 1.1 ;# readback_extract_i of kw_ctx
 kw_load kw_front {count_ingress* count_split* count_extract*} 4.6 ;# counter inputs of kw_csr
+kw_load kw_front {arbiter_status* count_arbiter*} 2.9 ;# arb_status_i and count_arbiter_i of kw_csr
 
 # Stop on an output that no row above gives a load, so that a new port is not timed unloaded
 foreach port [all_outputs] {

@@ -12,16 +12,18 @@
 # unit whose registers are all loaded at one edge. kw_feature names its stage registers by edge
 # (value_e5), and a registered output is matched by its port name. The leaf registers of kw_tree
 # take the name of the first carry-save row (csa_row), which they drive without logic. A port that
-# carries fields of two edges (split_o) is counted at the earlier one. kw_front is the three
-# front-end units synthesized together. Its registers are named by instance, except the output
-# registers of kw_extract, which take the names of the kw_top nets that they drive. A pattern may
-# list alternatives separated by |, for a register whose name differs between builds, and matches
-# the endpoints of all of them.
+# carries fields of two edges (split_o) is counted at the earlier one. kw_front is the front-end
+# units synthesized together, both lines' kw_ingress and kw_arbiter included. Its registers are
+# named by instance, except the output registers of kw_extract, which take the names of the kw_top
+# nets that they drive, and its ingress rows name line A's instance, which line B's mirrors. A
+# pattern may list alternatives separated by |, for a register whose name differs between builds,
+# and matches the endpoints of all of them.
 
 # Edges at which each unit has stage registers or ports, one row per unit. Every one of them must
 # have a group in the map below and a figure in the unit's table.
 set kw_stage_edges {
   kw_ingress {E0 E1}
+  kw_arbiter {}
   kw_msgsplit {E1}
   kw_extract {E1 E2 E3 E4}
   kw_instcam {E3 E4}
@@ -77,11 +79,12 @@ set kw_stage_map [subst -nocommands -nobackslashes {
   E9 kw_tree {} {slot_o*}
   E9 kw_align {m_dec_valid* m_dec_data*} {}
   E10 kw_align {} {m_dec_valid m_dec_data*}
-  E0 kw_front {u_ingress.tvalid_q* u_ingress.data_q* u_ingress.keep_q* u_ingress.last_q*
-               u_ingress.user_q*} {}
-  E1 kw_front {u_ingress.index_q* u_ingress.header_ok_q* u_ingress.checksum_q* u_ingress.start_q*
-               u_ingress.payload_ends_q* u_ingress.end_count_q* u_ingress.payload_end_q*
-               u_ingress.live_q* u_msgsplit.* u_extract.*entry* u_extract.u_table.*held_*} {}
+  E0 kw_front {u_ingress_a.tvalid_q* u_ingress_a.data_q* u_ingress_a.keep_q* u_ingress_a.last_q*
+               u_ingress_a.user_q*} {}
+  E1 kw_front {u_ingress_a.index_q* u_ingress_a.header_ok_q* u_ingress_a.checksum_q*
+               u_ingress_a.start_q* u_ingress_a.payload_ends_q* u_ingress_a.end_count_q*
+               u_ingress_a.payload_end_q* u_ingress_a.live_q* u_msgsplit.* u_extract.*entry*
+               u_extract.u_table.*held_*} {}
   E2 kw_front {slot_extract* key_request* lane_select* u_extract.gather_q* count_extract*} {}
   E3 kw_front {field_lanes*} {slot_extract* key_request* lane_select*}
   E4 kw_front {} {field_lanes*}

@@ -11,6 +11,7 @@ module kw_props
     s_axis_tready,
     s_axis_tlast,
     s_axis_tuser,
+    line_enable,
     ingress_first,
     ingress_live,
     ingress_start,
@@ -96,6 +97,9 @@ module kw_props
   input logic s_axis_tready;
   input logic s_axis_tlast;
   input logic [TimestampWidth-1:0] s_axis_tuser;
+
+  // Line enables
+  input logic [Lines-1:0] line_enable;
 
   // Frame position and tag inside kw_ingress, and its frame status
   input logic ingress_first;
@@ -210,6 +214,18 @@ module kw_props
   end
 
   assign settled = settle_q == 4'(SettleCycles);
+
+  // The checks that follow frames from s_axis to the merged stream and the port hold while only
+  // line A has been enabled since reset, because line A then passes straight through.
+  logic line_a_only_q;
+  logic port_settled;
+
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) line_a_only_q <= 1'b1;
+    else if (line_enable != Lines'(1)) line_a_only_q <= 1'b0;
+  end
+
+  assign port_settled = settled && line_a_only_q;
 
   // Track the open message at E1
   logic                     split_open_q;
@@ -489,19 +505,19 @@ module kw_props
   else $error("kw_props: a record or drop without an outcome event");
 
   a_latency_port :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) outcome_record |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) outcome_record |-> $past(
       s_axis_tvalid && s_axis_tready, CFG.latency
   ))
   else $error("kw_props: a record left without a beat transferred L cycles before");
 
   a_retract_at_e4 :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) retract_record |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) retract_record |-> $past(
       s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4
   ))
   else $error("kw_props: a retract not 4 cycles after an errored last beat");
 
   a_retract_when_sent :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) retract_record == ($past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) retract_record == ($past(
       s_axis_tvalid && s_axis_tready && s_axis_tlast && s_axis_tuser[0], 4
   ) && record_seen_q && record_frame_q == frame_history[4]))
   else $error("kw_props: a retract missing, or without a record of its errored frame");
@@ -529,7 +545,7 @@ module kw_props
   else $error("kw_props: kw_ingress has a live payload outside a frame");
 
   a_frame_status_pulses :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) frame_status.start == $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) frame_status.start == $past(
       first_beat, 2
   ) && frame_status.finish == $past(
       transfer && s_axis_tlast, 2
@@ -539,7 +555,7 @@ module kw_props
   else $error("kw_props: frame status not 2 cycles after its beat");
 
   a_frame_status_tag :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) $past(
       started_q
   ) != '0 |-> frame_status.tag == TagWidth'($past(
       started_q
@@ -547,17 +563,17 @@ module kw_props
   else $error("kw_props: frame status tag is not the tag of the latest frame");
 
   a_split_inside_payload :
-  assert property (@(posedge clk) disable iff (!reset_n)
+  assert property (@(posedge clk) disable iff (!reset_n || !line_a_only_q)
       split_phase != PhaseIdle || split_lookup |-> ingress_live)
   else $error("kw_props: kw_msgsplit holds a header or message outside a live payload");
 
   a_split_message_tag :
-  assert property (@(posedge clk) disable iff (!reset_n)
+  assert property (@(posedge clk) disable iff (!reset_n || !line_a_only_q)
       split_phase == PhaseMessage && !split_lookup |-> message_map.tag == ingress_tag)
   else $error("kw_props: an open message has another tag than its frame");
 
   a_map_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) message_map.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) message_map.valid |-> $past(
       transfer, 2
   ) && message_map.tag == TagWidth'($past(
       frame_q, 2
@@ -565,7 +581,7 @@ module kw_props
   else $error("kw_props: an E1 slot without the tag of its beat's frame");
 
   a_extract_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_extract.valid |-> $past(
       transfer, 3
   ) && slot_extract.tag == TagWidth'($past(
       frame_q, 3
@@ -573,7 +589,7 @@ module kw_props
   else $error("kw_props: an E2 slot without the tag of its beat's frame");
 
   a_instcam_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_instcam.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_instcam.valid |-> $past(
       transfer, 4
   ) && slot_instcam.tag == TagWidth'($past(
       frame_q, 4
@@ -581,7 +597,7 @@ module kw_props
   else $error("kw_props: an E3 slot without the tag of its beat's frame");
 
   a_state_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_state.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_state.valid |-> $past(
       transfer, 5
   ) && slot_state.tag == TagWidth'($past(
       frame_q, 5
@@ -589,7 +605,7 @@ module kw_props
   else $error("kw_props: an E4 slot without the tag of its beat's frame");
 
   a_feature_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_feature.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_feature.valid |-> $past(
       transfer, 6
   ) && slot_feature.tag == TagWidth'($past(
       frame_q, 6
@@ -597,7 +613,7 @@ module kw_props
   else $error("kw_props: an E5 slot without the tag of its beat's frame");
 
   a_binner_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_binner.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_binner.valid |-> $past(
       transfer, 7
   ) && slot_binner.tag == TagWidth'($past(
       frame_q, 7
@@ -605,7 +621,7 @@ module kw_props
   else $error("kw_props: an E6 slot without the tag of its beat's frame");
 
   a_leaf_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_leaf.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_leaf.valid |-> $past(
       transfer, 8
   ) && slot_leaf.tag == TagWidth'($past(
       frame_q, 8
@@ -613,7 +629,7 @@ module kw_props
   else $error("kw_props: an E7 slot without the tag of its beat's frame");
 
   a_tree_tag_of_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_tree.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_tree.valid |-> $past(
       transfer, 9
   ) && slot_tree.tag == TagWidth'($past(
       frame_q, 9
@@ -622,25 +638,25 @@ module kw_props
 
   // Frame table of kw_align
   a_align_error_marked :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled)
       align_error_valid |-> align_errored[align_error_tag] && align_error_tag == TagWidth'($past(
       frame_q, 3
   )))
   else $error("kw_props: an errored frame not marked in kw_align");
 
   a_align_sent_when_old :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled)
       started_history[2] != '0 && align_sent[TagWidth'(align_frame)] |->
       first_history[CFG.latency-1:3] == '0)
   else $error("kw_props: kw_align marks a record of a frame younger than L");
 
   a_align_sent_after_start :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled)
       started_history[2] == '0 |-> align_sent == '0)
   else $error("kw_props: kw_align marks a record before the first frame");
 
   a_align_sent_recorded :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled)
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled)
       started_history[2] != '0 && first_history[CFG.latency-1:3] == '0 |->
       align_sent[TagWidth'(align_frame)] == (outcome_record ||
                                             (!first_history[CFG.latency] && frame_recorded_q)))
@@ -732,7 +748,7 @@ module kw_props
 
   // Front end
   a_slot_three_after_beat :
-  assert property (@(posedge clk) disable iff (!reset_n || !settled) slot_extract.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_n || !port_settled) slot_extract.valid |-> $past(
       s_axis_tvalid && s_axis_tready, 3
   ))
   else $error("kw_props: an E2 slot without a beat 3 cycles before");
@@ -1066,11 +1082,12 @@ bind kw_top kw_props #(
     .s_axis_tready    (s_axis_tready),
     .s_axis_tlast     (s_axis_tlast),
     .s_axis_tuser     (s_axis_tuser),
-    .ingress_first    (u_ingress.first_q),
-    .ingress_live     (u_ingress.live_q),
-    .ingress_start    (u_ingress.start_q),
-    .ingress_end_count(u_ingress.end_count_q),
-    .ingress_tag      (u_ingress.tag_q),
+    .line_enable      (arbiter_config.enable),
+    .ingress_first    (u_ingress_a.first_q),
+    .ingress_live     (u_ingress_a.live_q),
+    .ingress_start    (u_ingress_a.start_q),
+    .ingress_end_count(u_ingress_a.end_count_q),
+    .ingress_tag      (u_ingress_a.tag_q),
     .frame_status     (frame_status),
     .context_state    (context_state),
     .context_request  (context_request),

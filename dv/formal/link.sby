@@ -13,12 +13,12 @@ smtbmc yices
 
 [script]
 read_slang kw_fv_assert.sv kw_fv_assume.sv kw_fv_cover.sv kw_fv_reset.sv
-read_slang -f rtl/kw_top.f -D KW_BUILD=KW_CFG_FORMAL --top kw_top --ignore-assertions --unroll-limit 100000 kw_fv_link.sv
+read_slang -f rtl/kw_top.f -D KW_BUILD=KW_CFG_FORMAL --top kw_top --ignore-assertions --unroll-limit 100000 kw_fv_link.sv kw_fv_line_a.sv
 hierarchy -top kw_top
 proc
 flatten
 delete -port kw_top/o:*
-cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit w:cam_commit_copies w:key_request w:lane_select w:field_lanes
+cutpoint w:context_state w:shadow_write w:global_config w:score w:cam_commit w:cam_commit_copies w:key_request w:lane_select w:field_lanes w:payload_beat w:payload_end w:frame_status w:frame_config
 opt_clean
 prep -top kw_top
 
@@ -29,3 +29,4 @@ kw_fv_assume.sv
 kw_fv_cover.sv
 kw_fv_reset.sv
 kw_fv_link.sv
+kw_fv_line_a.sv

@@ -2,6 +2,7 @@
 """Stimulus generator"""
 
 import argparse
+import math
 import os
 import random
 import sys
@@ -108,6 +109,15 @@ class Stimulus:
         self.timestamp += self.rng.randrange(1, 5000)
         self.lines.append("frame %d %d 0x%016x %s" % (gap, fcs, self.timestamp, bytes(data).hex()))
         self.frames += 1
+
+    def copy(self, port, start, data, fcs=0):
+        # One line's copy of a datagram, with the edge of its first beat after the traffic starts
+        self.timestamp += self.rng.randrange(1, 5000)
+        self.lines.append("copy %d %d %d 0x%016x %s" % (port, start, fcs, self.timestamp, bytes(data).hex()))
+        self.frames += 1
+
+    def register(self, at, name, index, value):
+        self.lines.append("reg %d %s %d 0x%08x" % (at, name, index, value))
 
     def framing(self, framing):
         self.feed_framing = framing
@@ -1533,6 +1543,334 @@ def gen_fcs_back_to_back(rng):
     return feed, stim
 
 
+# Two lines
+# Destination of each channel, for which its filter entry is the lowest that matches
+CHANNEL_DESTINATION = {0: (ACCEPT_PORT, 0x0A000001), 3: (GROUP_PORT, ACCEPT_GROUP), 9: (1234, GROUP_ONLY)}
+
+# A 25 Gb/s line carries 8.68 bytes per 360 MHz cycle, and a frame takes 24 bytes more on the wire
+LINE_BYTES_PER_CYCLE = 25e9 / 8 / 360e6
+WIRE_OVERHEAD = 24
+
+
+def line_rate_cycles(length):
+    return math.ceil((length + WIRE_OVERHEAD) / LINE_BYTES_PER_CYCLE)
+
+
+def beats_of(data):
+    return (len(data) + BEAT - 1) // BEAT
+
+
+class SequenceField:
+    def __init__(self, offset, wide, big_endian):
+        self.offset = offset
+        self.wide = wide
+        self.big_endian = big_endian
+
+    @property
+    def width(self):
+        return 8 if self.wide else 4
+
+    def register(self):
+        return self.offset | (self.wide << 8) | (self.big_endian << 9)
+
+    def put(self, header, number):
+        raw = number.to_bytes(self.width, "big" if self.big_endian else "little")
+        header[self.offset:self.offset + self.width] = raw
+
+
+class TwoLines:
+    """Both lines' copies of each datagram, with their first edges."""
+
+    def __init__(self, prof, field, channels=(0, 3, 9)):
+        self.prof = prof
+        self.rng = prof.rng
+        self.stim = prof.stim
+        self.field = field
+        self.free = [0, 0]
+        self.cursor = 16
+        self.skew = 0
+        self.channels = list(channels)
+        self.number = {c: self.rng.randrange(1 << 20) for c in self.channels}
+        self.copies = [0, 0]
+        self.datagrams = 0
+
+    def header(self, number):
+        hdr = bytearray(self.rng.randrange(256) for _ in range(self.prof.framing.hdr_len))
+        full = number | (self.rng.randrange(1 << 32) << 32 if self.field.wide else 0)
+        self.field.put(hdr, full)
+        return bytes(hdr)
+
+    def frame_bytes(self, messages, channel, number, **kw):
+        dport, dst = CHANNEL_DESTINATION[channel]
+        payload = self.prof.datagram(messages, header=self.header(number))
+        return build_frame(self.rng, payload, dport=dport, dst=dst, **kw)
+
+    def send(self, data, lose=(0, 0), fcs=(0, 0), skew=None, idle=0, rate=True):
+        """Place one datagram's copies, B skew edges after A, and move on by its time on the wire."""
+        if skew is None:
+            skew = self.skew
+        want = [self.cursor + max(0, -skew), self.cursor + max(0, skew)]
+        for port in (0, 1):
+            if lose[port]:
+                continue
+            start = max(want[port], self.free[port])
+            self.free[port] = start + beats_of(data)
+            self.stim.copy(port, start, data, fcs=fcs[port])
+            self.copies[port] += 1
+        self.cursor += (line_rate_cycles(len(data)) if rate else beats_of(data)) + idle
+        self.datagrams += 1
+
+    def datagram(self, channel=None, messages=None, number=None, **kw):
+        """Build and send the next datagram of a channel; return its number."""
+        if channel is None:
+            channel = self.rng.choice(self.channels)
+        if number is None:
+            number = self.number[channel]
+            self.number[channel] = (number + 1) & 0xFFFFFFFF
+        if messages is None:
+            messages = [self.prof.message() for _ in range(self.rng.randrange(1, 6))]
+        self.send(self.frame_bytes(messages, channel, number), **kw)
+        return number
+
+    def walk(self, low, high, step=3):
+        self.skew = min(high, max(low, self.skew + self.rng.randrange(-step, step + 1)))
+
+    def later(self):
+        # First edge at which both lines are idle
+        return max(self.free + [self.cursor])
+
+
+def ab_feed(rng, n_types=3, update_ops=None):
+    field = SequenceField(rng.randrange(0, 5), rng.randrange(2), rng.randrange(2))
+    framing = Framing(hdr_len=field.offset + field.width + rng.randrange(0, 5), type_offset=2)
+    feed = base_feed(rng, n_types=n_types, framing=framing)
+    feed.options["lines"] = 3
+    feed.options["sequence_field"] = "0x%03x" % field.register()
+    if update_ops is not None:
+        feed.options["update_ops"] = "0x%02x" % update_ops
+        feed.options["state_features"] = 60
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    return feed, stim, prof, TwoLines(prof, field)
+
+
+def gen_ab_identical(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    # Zero skew with A leading
+    for _ in range(40):
+        lines.datagram(skew=0)
+    # B ahead by more than a frame takes the lead, then zero skew with B leading
+    for _ in range(4):
+        lines.datagram(skew=-40, idle=40)
+    for _ in range(40):
+        lines.datagram(skew=0)
+    # Constant skews either way
+    for skew in (3, -3, 11, -11):
+        for _ in range(10):
+            lines.datagram(skew=skew, idle=abs(skew))
+    return feed, stim
+
+
+def gen_ab_lead_change(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    side = 1
+    for _ in range(30):
+        side = -side
+        for _ in range(rng.randrange(2, 7)):
+            lines.datagram(skew=side * rng.randrange(20, 60), idle=rng.randrange(0, 40))
+        # Pass through small skews on the way to the other side
+        for _ in range(rng.randrange(0, 3)):
+            lines.datagram(skew=rng.randrange(-4, 5))
+    return feed, stim
+
+
+def gen_ab_loss(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    for _ in range(300):
+        lines.walk(-30, 30)
+        pick = rng.randrange(100)
+        lose = (1, 0) if pick < 10 else (0, 1) if pick < 20 else (1, 1) if pick < 24 else (0, 0)
+        lines.datagram(lose=lose, idle=rng.randrange(0, 20))
+    # Loss on both lines of more numbers than the window holds
+    channel = lines.channels[0]
+    for _ in range(70):
+        lines.datagram(channel=channel, lose=(1, 1))
+    for _ in range(20):
+        lines.datagram(channel=channel)
+    return feed, stim
+
+
+def gen_ab_fcs_twin(rng):
+    feed, stim, prof, lines = ab_feed(rng, n_types=2, update_ops=0x16)
+    # Few instruments, so that later messages read what the twins updated
+    keys = sorted(feed.insts.items())[:4]
+    feed.insts = dict(keys)
+    for _ in range(200):
+        case = rng.randrange(6)
+        skew = rng.choice([2, 3, 5, 8])
+        if case == 0:
+            # First copy errored while its twin waits in the buffer
+            lines.datagram(fcs=(1, 0), skew=skew)
+        elif case == 1:
+            # First copy errored, twin lost
+            lines.datagram(fcs=(1, 0), lose=(0, 1), skew=skew)
+        elif case == 2:
+            # Both copies errored
+            lines.datagram(fcs=(1, 1), skew=skew)
+        elif case == 3:
+            # Twin errored after the first copy was accepted
+            lines.datagram(fcs=(0, 1), skew=skew)
+        elif case == 4:
+            # Errored first copy on line B, which leads for one datagram
+            lines.datagram(fcs=(0, 1), skew=-skew)
+        else:
+            lines.datagram(skew=skew)
+    return feed, stim
+
+
+def gen_ab_error_burst(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    for _ in range(10):
+        # Line A leads and corrupts a burst at line rate, with long frames
+        lines.datagram(skew=6)
+        for _ in range(rng.randrange(5, 15)):
+            msgs = [prof.message(length=rng.randrange(100, 180)) for _ in range(8)]
+            lines.datagram(messages=msgs, fcs=(1, 0), skew=6)
+        for _ in range(rng.randrange(1, 5)):
+            lines.datagram(skew=6)
+    return feed, stim
+
+
+def gen_ab_channels(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    a, b, c = lines.channels
+    lines.number[a] = 1000000
+    lines.number[b] = 2000
+    # Channel c wraps at 2^32 during the run
+    lines.number[c] = 0xFFFFFFFF - 20
+    for _ in range(150):
+        lines.walk(-20, 20)
+        lines.datagram(lose=(rng.randrange(10) == 0, rng.randrange(10) == 0))
+    # Stale copies: numbers from before the window, on both lines
+    for _ in range(6):
+        lines.datagram(channel=a, number=(lines.number[a] - rng.randrange(70, 1000)) & 0xFFFFFFFF)
+        lines.datagram(channel=b)
+    # Duplicates inside the window sent again later
+    for _ in range(6):
+        lines.datagram(channel=b, number=(lines.number[b] - rng.randrange(1, 60)) & 0xFFFFFFFF)
+        lines.datagram(channel=a)
+    # A sequence reset on channel b: without a resync the copies are stale, after it they seed
+    lines.number[b] = 5
+    for _ in range(3):
+        lines.datagram(channel=b)
+    at = lines.later() + 40
+    stim.register(at, "RESYNC", 0, 1 << b)
+    lines.cursor = at + 40
+    for _ in range(30):
+        lines.datagram(lose=(rng.randrange(10) == 0, 0))
+    return feed, stim
+
+
+def gen_ab_line_down(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    limit = 400
+    stim.register(0, "IDLE_LIMIT", 0, limit)
+    lines.cursor = 40
+    for _ in range(20):
+        lines.datagram(idle=rng.randrange(0, 40))
+    # Line B goes quiet past the limit, then comes back
+    for _ in range(12):
+        lines.datagram(lose=(0, 1), idle=40)
+    for _ in range(20):
+        lines.datagram()
+    # Line A quiet, then both quiet, then both back
+    for _ in range(12):
+        lines.datagram(lose=(1, 0), idle=40)
+    lines.cursor += 2 * limit
+    for _ in range(10):
+        lines.datagram()
+    at = lines.later() + 20
+    stim.register(at, "IDLE_LIMIT", 0, 0)
+    return feed, stim
+
+
+def gen_ab_overflow(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    for _ in range(6):
+        lines.datagram(skew=4)
+    # Line A back to back with long frames, line B a few edges behind, so B's copies wait until
+    # its buffer is full
+    for _ in range(12):
+        msgs = [prof.message(length=rng.randrange(150, 180)) for _ in range(8)]
+        lines.datagram(messages=msgs, skew=4, rate=False)
+    lines.cursor += 400
+    # A frame longer than 96 beats on line B alone
+    msgs = [prof.message(length=200) for _ in range(8)]
+    lines.datagram(messages=msgs, lose=(1, 0))
+    lines.cursor += 100
+    for _ in range(10):
+        lines.datagram(skew=4)
+    return feed, stim
+
+
+def gen_ab_enable(rng):
+    feed, stim, prof, lines = ab_feed(rng)
+    feed.options["lines"] = 1
+    for _ in range(20):
+        lines.datagram(skew=5)
+    # Enable line B between frames, which resyncs every channel
+    at = lines.later() + 20
+    stim.register(at, "LINE_CTRL", 0, 3)
+    lines.cursor = at + 20
+    for _ in range(30):
+        lines.walk(-10, 10)
+        lines.datagram(lose=(rng.randrange(8) == 0, rng.randrange(8) == 0))
+    # Line A disabled: only B's copies count
+    at = lines.later() + 20
+    stim.register(at, "LINE_CTRL", 0, 2)
+    lines.cursor = at + 20
+    for _ in range(20):
+        lines.datagram(skew=-5)
+    # Both again, then A alone
+    at = lines.later() + 20
+    stim.register(at, "LINE_CTRL", 0, 3)
+    lines.cursor = at + 20
+    for _ in range(20):
+        lines.datagram(skew=rng.randrange(-8, 9))
+    at = lines.later() + 20
+    stim.register(at, "LINE_CTRL", 0, 1)
+    lines.cursor = at + 20
+    for _ in range(20):
+        lines.datagram(skew=5)
+    return feed, stim
+
+
+def gen_ab_traffic(rng, count=200):
+    """Skew that wanders, independent loss and FCS errors, for reset and swap tests."""
+    feed, stim, prof, lines = ab_feed(rng)
+    for _ in range(count):
+        lines.walk(-25, 25)
+        pick = rng.randrange(100)
+        lose = (1, 0) if pick < 5 else (0, 1) if pick < 10 else (0, 0)
+        fcs = (1, 0) if pick in (10, 11) else (0, 1) if pick in (12, 13) else (0, 0)
+        lines.datagram(lose=lose, fcs=fcs, idle=rng.randrange(0, 30))
+    return feed, stim
+
+
+def gen_ab_rate(rng, beats=2000):
+    """Datagrams of 16-byte messages at the 25 Gb/s line rate on both lines, with a wandering skew."""
+    feed, stim, prof, lines = ab_feed(rng, n_types=2)
+    feed.types = {t: feed.types[t] for t in sorted(feed.types)[:2]}
+    while min(lines.free) < beats:
+        lines.walk(-12, 12, step=2)
+        msgs = [prof.message(t=rng.choice(sorted(feed.types)), length=16) for _ in range(MAX_MSGS)]
+        pick = rng.randrange(200)
+        lose = (1, 0) if pick == 0 else (0, 1) if pick == 1 else (0, 0)
+        lines.datagram(messages=msgs, lose=lose)
+    stim.ab_beats = min(lines.free)
+    return feed, stim
+
+
 def state_feed(rng, n_insts=3):
     """Two types whose fields before and after the trigger drive every update op."""
     feed = Feed()
@@ -1714,6 +2052,18 @@ TESTS = {
     "swap_drain": gen_swap_drain,
     "live_edges": gen_live_edges,
     "config_ordering": gen_registers,
+    "ab_identical": gen_ab_identical,
+    "ab_lead_change": gen_ab_lead_change,
+    "ab_loss": gen_ab_loss,
+    "ab_fcs_twin": gen_ab_fcs_twin,
+    "ab_error_burst": gen_ab_error_burst,
+    "ab_channels": gen_ab_channels,
+    "ab_line_down": gen_ab_line_down,
+    "ab_overflow": gen_ab_overflow,
+    "ab_enable": gen_ab_enable,
+    "ab_reset": gen_ab_traffic,
+    "ab_swap": gen_ab_traffic,
+    "ab_rate": gen_ab_rate,
 }
 
 
@@ -1737,6 +2087,8 @@ def main():
         feed, stim = gen_rate(rng, beats=args.size)
     elif args.test == "latency_soak" and args.size:
         feed, stim = gen_soak(rng, messages=args.size)
+    elif args.test == "ab_rate" and args.size:
+        feed, stim = gen_ab_rate(rng, beats=args.size)
     else:
         feed, stim = TESTS[args.test](rng)
     os.makedirs(args.out, exist_ok=True)

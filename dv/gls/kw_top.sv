@@ -15,13 +15,21 @@ module kw_top
     input logic clk,
     input logic rst_n,
 
-    // Frames from the MAC
+    // Frames from the MAC of line A
     input  logic                      s_axis_tvalid,
     output logic                      s_axis_tready,
     input  logic [     DataWidth-1:0] s_axis_tdata,
     input  logic [     BeatBytes-1:0] s_axis_tkeep,
     input  logic                      s_axis_tlast,
     input  logic [TimestampWidth-1:0] s_axis_tuser,
+
+    // Frames from the MAC of line B
+    input  logic                      s_axis_b_tvalid,
+    output logic                      s_axis_b_tready,
+    input  logic [     DataWidth-1:0] s_axis_b_tdata,
+    input  logic [     BeatBytes-1:0] s_axis_b_tkeep,
+    input  logic                      s_axis_b_tlast,
+    input  logic [TimestampWidth-1:0] s_axis_b_tuser,
 
     // Decisions
     output logic                   m_dec_valid,
@@ -67,6 +75,12 @@ module kw_top
       .s_axis_tkeep  (s_axis_tkeep),
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
+      .s_axis_b_tvalid(s_axis_b_tvalid),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (s_axis_b_tdata),
+      .s_axis_b_tkeep (s_axis_b_tkeep),
+      .s_axis_b_tlast (s_axis_b_tlast),
+      .s_axis_b_tuser (s_axis_b_tuser),
       .m_dec_valid   (m_dec_valid),
       .m_dec_data    (m_dec_data),
       .m_log_tvalid  (m_log_tvalid),

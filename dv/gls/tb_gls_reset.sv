@@ -27,6 +27,12 @@ module tb_gls_reset;
   logic [     BeatBytes-1:0] s_axis_tkeep;
   logic                      s_axis_tlast;
   logic [TimestampWidth-1:0] s_axis_tuser;
+  logic                      s_axis_b_tvalid;
+  wire                       s_axis_b_tready;
+  logic [     DataWidth-1:0] s_axis_b_tdata;
+  logic [     BeatBytes-1:0] s_axis_b_tkeep;
+  logic                      s_axis_b_tlast;
+  logic [TimestampWidth-1:0] s_axis_b_tuser;
   wire                       m_dec_valid;
   wire  [   RecordWidth-1:0] m_dec_data;
   wire                       m_log_tvalid;
@@ -55,8 +61,9 @@ module tb_gls_reset;
   wire                       irq;
 
   // Every valid, ready and response bit
-  wire [13:0] controls = {
+  wire [14:0] controls = {
     s_axis_tready,
+    s_axis_b_tready,
     s_axil_awready,
     s_axil_wready,
     s_axil_arready,
@@ -79,6 +86,12 @@ module tb_gls_reset;
       .s_axis_tkeep  (s_axis_tkeep),
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
+      .s_axis_b_tvalid(s_axis_b_tvalid),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (s_axis_b_tdata),
+      .s_axis_b_tkeep (s_axis_b_tkeep),
+      .s_axis_b_tlast (s_axis_b_tlast),
+      .s_axis_b_tuser (s_axis_b_tuser),
       .m_dec_valid   (m_dec_valid),
       .m_dec_data    (m_dec_data),
       .m_log_tvalid  (m_log_tvalid),
@@ -137,6 +150,7 @@ module tb_gls_reset;
     bit ready_known;
     ready_known = in_reset || edges_high >= ReadyEdge;
     check("s_axis_tready", s_axis_tready, 1, ready_due, ready_known, phase);
+    check("s_axis_b_tready", s_axis_b_tready, 1, ready_due, ready_known, phase);
     check("s_axil_awready", s_axil_awready, 1, ready_due, ready_known, phase);
     check("s_axil_wready", s_axil_wready, 1, ready_due, ready_known, phase);
     check("s_axil_arready", s_axil_arready, 1, ready_due, ready_known, phase);
@@ -172,6 +186,11 @@ module tb_gls_reset;
     s_axis_tkeep = x_data ? 'x : '0;
     s_axis_tlast = x_data ? 'x : '0;
     s_axis_tuser = x_data ? 'x : '0;
+    s_axis_b_tvalid = 1'b0;
+    s_axis_b_tdata = x_data ? 'x : '0;
+    s_axis_b_tkeep = x_data ? 'x : '0;
+    s_axis_b_tlast = x_data ? 'x : '0;
+    s_axis_b_tuser = x_data ? 'x : '0;
     m_log_tready = 1'b1;
     s_axil_awvalid = 1'b0;
     s_axil_awaddr = x_data ? 'x : '0;

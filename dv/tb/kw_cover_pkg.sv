@@ -39,6 +39,15 @@ package kw_cover_pkg;
     int record_kind;
     int record_action;
     int record_context;
+    int line;
+    int verdict;
+    bit passed;
+    bit played;
+    bit cut;
+    bit delayed;
+    bit overflow;
+    bit lead;
+    bit twin_errored;
     int held_end;
     bit held_read;
     bit held_late;
@@ -223,7 +232,67 @@ package kw_cover_pkg;
       }
     endgroup
 
+    // Frames of a line in dual-line mode, by verdict (0 not judged, 1 new, 2 duplicate, 3 stale)
+    covergroup cg_line_verdict;
+      cp_line: coverpoint line {
+        bins line_a = {0};
+        bins line_b = {1};
+      }
+      cp_verdict: coverpoint verdict {
+        bins unjudged = {0};
+        bins new_copy = {1};
+        bins duplicate = {2};
+        bins stale = {3};
+      }
+      x_line_verdict: cross cp_line, cp_verdict;
+    endgroup
+
+    // How a frame of each line used the merged stream
+    covergroup cg_line_merge;
+      cp_line: coverpoint line {
+        bins line_a = {0};
+        bins line_b = {1};
+      }
+      cp_passed: coverpoint passed {bins pass_through = {1};}
+      cp_played: coverpoint played {bins played = {1};}
+      cp_cut: coverpoint cut {bins preempted = {1};}
+      cp_delayed: coverpoint delayed {bins delayed = {1};}
+      cp_overflow: coverpoint overflow {bins overflow = {1};}
+      x_line_passed: cross cp_line, cp_passed;
+      x_line_played: cross cp_line, cp_played;
+      x_line_cut: cross cp_line, cp_cut;
+      x_line_delayed: cross cp_line, cp_delayed;
+      x_line_overflow: cross cp_line, cp_overflow;
+    endgroup
+
+    covergroup cg_lead_change;
+      cp_lead: coverpoint lead {
+        bins to_a = {0};
+        bins to_b = {1};
+      }
+    endgroup
+
+    // A twin held while its first copy ended errored, then played
+    covergroup cg_held_twin;
+      cp_errored: coverpoint twin_errored {
+        bins ends_good = {0};
+        bins ends_errored = {1};
+      }
+    endgroup
+
+    covergroup cg_line_down;
+      cp_line: coverpoint line {
+        bins line_a = {0};
+        bins line_b = {1};
+      }
+    endgroup
+
     function new();
+      cg_line_verdict = new();
+      cg_line_merge = new();
+      cg_lead_change = new();
+      cg_held_twin = new();
+      cg_line_down = new();
       cg_start = new();
       cg_outcome = new();
       cg_shared_beat = new();
@@ -414,6 +483,44 @@ package kw_cover_pkg;
     c.record_action = int'(record[4:3]);
     c.record_context = int'(record[2]);
     c.cg_record.sample();
+  endfunction
+
+  // Merge events
+
+  function automatic void cover_line_frame(int line, int verdict, bit passed, bit played, bit cut, bit delayed,
+                                           bit overflow);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.line = line;
+    c.verdict = verdict;
+    c.passed = passed;
+    c.played = played;
+    c.cut = cut;
+    c.delayed = delayed;
+    c.overflow = overflow;
+    c.cg_line_verdict.sample();
+    c.cg_line_merge.sample();
+  endfunction
+
+  function automatic void cover_lead_change(bit lead);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.lead = lead;
+    c.cg_lead_change.sample();
+  endfunction
+
+  function automatic void cover_twin(bit errored);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.twin_errored = errored;
+    c.cg_held_twin.sample();
+  endfunction
+
+  function automatic void cover_line_down(int line);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.line = line;
+    c.cg_line_down.sample();
   endfunction
 
 endpackage

@@ -33,7 +33,14 @@ enum kw_tb_reg {
   TB_SHADOW,
   TB_ID_VALUE,
   TB_COUNTER_COUNT,
-  TB_IMG_WORDS
+  TB_IMG_WORDS,
+  TB_LINE_CTRL,
+  TB_SEQUENCE_FIELD,
+  TB_IDLE_LIMIT,
+  TB_RESYNC,
+  TB_LINE_STATUS,
+  TB_LONGEST_WAIT,
+  TB_NEWEST
 };
 
 unsigned kw_reg_addr(unsigned reg_kind, unsigned index) {
@@ -64,6 +71,13 @@ unsigned kw_reg_addr(unsigned reg_kind, unsigned index) {
     case TB_ID_VALUE: return KW_ID_VALUE;
     case TB_COUNTER_COUNT: return KW_CNT_COUNT;
     case TB_IMG_WORDS: return KW_IMG_WORDS;
+    case TB_LINE_CTRL: return KW_LINE_CTRL;
+    case TB_SEQUENCE_FIELD: return KW_SEQUENCE_FIELD;
+    case TB_IDLE_LIMIT: return KW_IDLE_LIMIT;
+    case TB_RESYNC: return KW_RESYNC;
+    case TB_LINE_STATUS: return KW_LINE_STATUS;
+    case TB_LONGEST_WAIT: return KW_LONGEST_WAIT;
+    case TB_NEWEST: return KW_NEWEST(index);
     default: return 0xFFFFFFFFu;
   }
 }

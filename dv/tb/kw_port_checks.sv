@@ -10,6 +10,10 @@ module kw_port_checks
     input logic                      s_axis_tready,
     input logic [     DataWidth-1:0] s_axis_tdata,
     input logic                      s_axis_tlast,
+    input logic                      s_axis_b_tvalid,
+    input logic                      s_axis_b_tready,
+    input logic [     DataWidth-1:0] s_axis_b_tdata,
+    input logic                      s_axis_b_tlast,
 
     input logic                   m_dec_valid,
     input logic                   m_log_tvalid,
@@ -85,6 +89,9 @@ module kw_port_checks
   a_tready_reset :
   assert property (@(posedge clk) (edges > 0 && in_reset) |-> !s_axis_tready)
   else $error("s_axis_tready high while the block is in reset");
+  a_b_tready_reset :
+  assert property (@(posedge clk) (edges > 0 && in_reset) |-> !s_axis_b_tready)
+  else $error("s_axis_b_tready high while the block is in reset");
   a_awready_reset :
   assert property (@(posedge clk) (edges > 0 && in_reset) |-> !s_axil_awready)
   else $error("s_axil_awready high while the block is in reset");
@@ -153,5 +160,9 @@ module kw_port_checks
   assert property (@(posedge clk) disable iff (in_reset || !rst_n || edges == 0)
                    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(s_axis_tdata) && $stable(s_axis_tlast))
   else $error("testbench dropped or changed s_axis_tvalid before tready");
+  a_b_stream_hold :
+  assert property (@(posedge clk) disable iff (in_reset || !rst_n || edges == 0)
+                   s_axis_b_tvalid && !s_axis_b_tready |=> s_axis_b_tvalid && $stable(s_axis_b_tdata) && $stable(s_axis_b_tlast))
+  else $error("testbench dropped or changed s_axis_b_tvalid before tready");
 
 endmodule

@@ -20,7 +20,8 @@ package kw_tb_pkg;
   localparam int unsigned Leaves = 64;
   localparam int unsigned PoolSize = 1024;
   localparam int unsigned Filters = 16;
-  localparam int unsigned Counters = 21;
+  localparam int unsigned Counters = 49;
+  localparam int unsigned LineCounters = 6;
   localparam int unsigned MaxMessages = 8;
   localparam int unsigned MinMessage = 16;
 
@@ -51,7 +52,14 @@ package kw_tb_pkg;
     REG_SHADOW,
     REG_ID_VALUE,
     REG_COUNTER_COUNT,
-    REG_IMG_WORDS
+    REG_IMG_WORDS,
+    REG_LINE_CTRL,
+    REG_SEQUENCE_FIELD,
+    REG_IDLE_LIMIT,
+    REG_RESYNC,
+    REG_LINE_STATUS,
+    REG_LONGEST_WAIT,
+    REG_NEWEST
   } kw_reg_e;
 
   import "DPI-C" function int unsigned kw_reg_addr(
@@ -84,7 +92,35 @@ package kw_tb_pkg;
       "SWAPS",
       "FIELD_OVERFLOW",
       "FEATURE_OVERFLOW",
-      "LOG_DROPS"
+      "LOG_DROPS",
+      "LINE_ACCEPTED_A",
+      "LINE_DUPLICATE_A",
+      "LINE_STALE_A",
+      "LINE_OVERFLOW_A",
+      "LINE_CUT_A",
+      "LINE_DELAYED_A",
+      "LINE_ACCEPTED_B",
+      "LINE_DUPLICATE_B",
+      "LINE_STALE_B",
+      "LINE_OVERFLOW_B",
+      "LINE_CUT_B",
+      "LINE_DELAYED_B",
+      "LOST0",
+      "LOST1",
+      "LOST2",
+      "LOST3",
+      "LOST4",
+      "LOST5",
+      "LOST6",
+      "LOST7",
+      "LOST8",
+      "LOST9",
+      "LOST10",
+      "LOST11",
+      "LOST12",
+      "LOST13",
+      "LOST14",
+      "LOST15"
   };
 
   // zlib crc32, table driven
@@ -327,6 +363,12 @@ package kw_tb_pkg;
     bit [63:0] timestamp;
     kw_action actions[$];
     int unsigned line;
+
+    // Copy of a datagram on one of two lines: its port (0 A, 1 B) and its first edge after the
+    // start of the traffic
+    bit copy;
+    int unsigned port;
+    longint start;
   endclass
 
   // One transmission of a frame
@@ -338,9 +380,17 @@ package kw_tb_pkg;
     longint earliest;
     int unsigned number;
 
+    // A copy in the merged stream has its merged edges in beat_edge and its capture edges here
+    longint port_edge[];
+
     function new(kw_frame_data data);
       this.data = data;
       beat_edge = new[(data.bytes.size() + BeatBytes - 1) / BeatBytes];
+    endfunction
+
+    // Capture edge of a beat at its own port
+    function longint capture_edge(int unsigned beat);
+      return port_edge.size() > beat ? port_edge[beat] : beat_edge[beat];
     endfunction
 
     function int unsigned beats();
@@ -424,10 +474,19 @@ package kw_tb_pkg;
     endfunction
   endclass
 
+  // Register write of a two-line run, at an edge after the start of the traffic
+  class kw_reg_step;
+    longint at;
+    string name;
+    int unsigned index;
+    bit [31:0] value;
+  endclass
+
   // One line of frames.txt
   class kw_item;
     kw_frame_data frame;
     kw_global framing;
+    kw_reg_step step;
   endclass
 
   function automatic int hex_nibble(byte c);
@@ -472,6 +531,45 @@ package kw_tb_pkg;
         fr.actions = pending;
         pending.delete();
         it.frame = fr;
+        items.push_back(it);
+      end else if (word == "copy") begin
+        kw_frame_data fr = new();
+        kw_item it = new();
+        string hex;
+        int count;
+        longint start;
+        n = $sscanf(line, "%s %d %d %d %h %s", word, a[0], start, a[1], big, hex);
+        if (n != 6 || a[0] > 1) begin
+          $fclose(fd);
+          return $sformatf("bad copy line %0d", line_no);
+        end
+        fr.copy = 1;
+        fr.port = a[0];
+        fr.start = start;
+        fr.fcs = a[1][0];
+        fr.timestamp = big;
+        fr.line = line_no;
+        count = hex.len() / 2;
+        fr.bytes = new[count];
+        for (int i = 0; i < count; i++)
+          fr.bytes[i] = byte'(hex_nibble(hex.getc(2 * i)) * 16 + hex_nibble(hex.getc(2 * i + 1)));
+        it.frame = fr;
+        items.push_back(it);
+      end else if (word == "reg") begin
+        kw_item it = new();
+        kw_reg_step step = new();
+        longint at;
+        string name;
+        n = $sscanf(line, "%s %d %s %d %h", word, at, name, a[0], a[1]);
+        if (n != 5) begin
+          $fclose(fd);
+          return $sformatf("bad reg line %0d", line_no);
+        end
+        step.at = at;
+        step.name = name;
+        step.index = a[0];
+        step.value = a[1];
+        it.step = step;
         items.push_back(it);
       end else if (word == "framing") begin
         kw_item it = new();
@@ -525,6 +623,7 @@ package kw_tb_pkg;
   endfunction
 
 `include "kw_tb_rand.svh"
+`include "kw_merge.svh"
 
   // Expected or observed record
   class kw_expect;
@@ -544,6 +643,10 @@ package kw_tb_pkg;
     int raw_score;
     int buy;
     int sell;
+
+    // Cycles between the capture of the outcome beat (or errored last beat) at its port and its
+    // merged edge
+    longint lag;
   endclass
 
   // State words of one instrument as the frame in progress leaves them, before its last beat
@@ -584,6 +687,10 @@ package kw_tb_pkg;
     // Discarded state updates that would have changed a word
     int unsigned lost_updates;
 
+    // With two lines the RX_* counters count the frames at their ports and the messages come from
+    // the copies in the merged stream, so each run does one part only
+    bit rx_only;
+    bit skip_rx;
     // Updates of the frame in progress by instrument, applied only at a good last beat
     kw_held_update held[int unsigned];
     longint frame_end;
@@ -746,6 +853,53 @@ package kw_tb_pkg;
       return {b[at], b[at+1]};
     endfunction
 
+    // Channel (lowest matching filter entry, -1 for none), sequence number and sequence beat of a
+    // frame, with the sequence field {BIG_ENDIAN, WIDE, OFFSET}
+    static function int frame_channel(kw_frame fr, bit [9:0] field, output bit [31:0] number,
+                                      output int unsigned sequence_beat);
+      byte unsigned b[];
+      int unsigned flen = fr.data.bytes.size();
+      int unsigned h = 14;
+      int unsigned u;
+      int unsigned ihl;
+      int unsigned payload;
+      int unsigned width = field[8] ? 8 : 4;
+      bit [31:0] sum = 0;
+      bit [31:0] dst;
+      int unsigned dport;
+      kw_global g = fr.global_cfg;
+      number = 0;
+      sequence_beat = 0;
+      if (fr.beats() < 2 || flen < 14) return -1;
+      b = fr.data.bytes;
+      if (get16(b, 12) == 16'h8100) h = 18;
+      if (flen < h + 20 || get16(b, h - 2) != 16'h0800) return -1;
+      ihl = b[h] & 8'h0F;
+      if ((b[h] >> 4) != 4 || ihl < 5) return -1;
+      u = h + 4 * ihl;
+      if (flen < u + 8) return -1;
+      for (int i = 0; i < 2 * ihl; i++) sum += get16(b, h + 2 * i);
+      while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+      if (sum[15:0] != 16'hFFFF || (get16(b, h + 6) & 16'h3FFF) != 0 || b[h+9] != 17 || get16(b, u + 4) < 8)
+        return -1;
+      dst = {b[h+16], b[h+17], b[h+18], b[h+19]};
+      dport = get16(b, u + 2);
+      payload = u + 8;
+
+      // Low 32 bits: the first four bytes little-endian, the last four big-endian
+      for (int i = 0; i < 4; i++) begin
+        int unsigned at = field[9] ? payload + field[7:0] + width - 1 - i : payload + field[7:0] + i;
+        number[8*i+:8] = at < flen ? b[at] : 8'h00;
+      end
+      sequence_beat = (payload + field[7:0] + width - 1) / BeatBytes;
+      if (sequence_beat < payload / BeatBytes + 1) sequence_beat = payload / BeatBytes + 1;
+      for (int k = 0; k < Filters; k++)
+        if (g.filter_en[k] && (!g.filter_port_en[k] || g.filter_port[k] == dport) &&
+            (!g.filter_group_en[k] || g.filter_group[k] == dst))
+          return k;
+      return -1;
+    endfunction
+
     // Process every frame transmitted in order
     function void run(kw_frame frames[$]);
       foreach (frames[i]) process_frame(frames[i]);
@@ -779,8 +933,8 @@ package kw_tb_pkg;
       e_edge = fr.beat_edge[fr.beats_sent-1];
       frame_end = e_edge;
       fcs = fr.data.fcs && fr.beats_sent == fr.beats();
-      count[CNT_RX_FRAMES]++;
-      if (fcs) count[CNT_RX_FCS_ERRORS]++;
+      if (!skip_rx) count[CNT_RX_FRAMES]++;
+      if (fcs && !skip_rx) count[CNT_RX_FCS_ERRORS]++;
 
       // Parse
       pass = fr.beats_sent > 1;
@@ -809,7 +963,7 @@ package kw_tb_pkg;
         if (udp_len < 8) pass = 0;
       end
       if (!pass) begin
-        count[CNT_RX_DISCARDED]++;
+        if (!skip_rx) count[CNT_RX_DISCARDED]++;
         skipped_frame = 2;
         return;
       end
@@ -821,11 +975,12 @@ package kw_tb_pkg;
             (!g.filter_group_en[k] || g.filter_group[k] == dst))
           pass = 1;
       if (!pass) begin
-        count[CNT_RX_FILTERED]++;
+        if (!skip_rx) count[CNT_RX_FILTERED]++;
         skipped_frame = 1;
         return;
       end
-      if (flen < u + udp_len) count[CNT_RX_TRUNCATED]++;
+      if (flen < u + udp_len && !skip_rx) count[CNT_RX_TRUNCATED]++;
+      if (rx_only) return;
 
       // Delineate
       p_len = udp_len - 8;
@@ -892,6 +1047,7 @@ package kw_tb_pkg;
           r.rec = {fr.data.timestamp, first, 22'd0, 8'(last - first + 1), 2'd0, 1'b0, KIND_RETRACT};
           r.due = e_edge + 4;
           r.outcome_edge = e_edge;
+          r.lag = e_edge - fr.capture_edge(fr.beats_sent - 1);
           r.frame_number = fr.number;
           frame_records.push_back(r);
           count[CNT_RETRACTS]++;
@@ -1145,6 +1301,7 @@ package kw_tb_pkg;
       accepted[$].reason = trig_ok ? CNT_DEC_PASS : CNT_FLAGGED_PASS;
       r = new();
       r.outcome_edge = outcome_edge;
+      r.lag = outcome_edge - fr.capture_edge(trig_ok ? beat_of[trig_d] : (base + present - 1) / BeatBytes);
       r.due = outcome_edge + Latency;
       r.frame_number = fr.number;
       r.raw_score = raw_score;
@@ -1467,6 +1624,10 @@ package kw_tb_pkg;
     int unsigned retracts_at_e4;
     int unsigned log_dropped;
 
+    // Records of copies that waited in a line buffer, and their longest wait
+    int unsigned waited;
+    longint longest_wait;
+
     function void error(string text);
       if (errors.size() < 20) errors.push_back(text);
       if (errors.size() <= 10) $display("[scoreboard] %s", text);
@@ -1479,6 +1640,8 @@ package kw_tb_pkg;
       lat_min = 1 << 30;
       lat_max = -1;
       lat_count = 0;
+      waited = 0;
+      longest_wait = 0;
       foreach (exp[i]) if (cutoff < 0 || exp[i].due < cutoff) n_exp++;
       foreach (obs[i]) if (cutoff < 0 || obs[i].due < cutoff) n_obs++;
       for (int i = 0; i < n_exp && i < n_obs; i++) begin
@@ -1490,12 +1653,17 @@ package kw_tb_pkg;
           if (e.rec[63:35] != o.rec[63:35] || e.rec[1:0] != o.rec[1:0]) break;
           continue;
         end
-        if (e.rec[1:0] != KIND_RETRACT) begin
+        // A copy that waited leaves its wait later than L, or 4, after its beat at the port
+        if (e.lag > 0) begin
+          waited++;
+          if (e.lag > longest_wait) longest_wait = e.lag;
+        end
+        if (e.rec[1:0] != KIND_RETRACT && e.lag == 0) begin
           longint l = o.due - e.outcome_edge;
           if (l < lat_min) lat_min = l;
           if (l > lat_max) lat_max = l;
           lat_count++;
-        end else if (o.due == e.outcome_edge + 4) begin
+        end else if (e.rec[1:0] == KIND_RETRACT && o.due == e.outcome_edge + 4) begin
           retracts_at_e4++;
         end
         if (e.due != o.due)

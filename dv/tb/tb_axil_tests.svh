@@ -214,17 +214,20 @@
     $display("[tb] directed handshakes checked");
   endtask
 
-  localparam bit [17:0] unmapped[18] = '{
+  localparam bit [17:0] unmapped[21] = '{
       18'h0000C,
       18'h00018,
       18'h0001C,
       18'h0002C,
+      18'h00048,
+      18'h0007C,
+      18'h000C0,
       18'h000FC,
       18'h00180,
       18'h001FC,
       18'h00214,
       18'h003FC,
-      18'h004A8,
+      18'h00588,
       18'h00FFC,
       18'h0100C,
       18'h01FFC,

@@ -98,6 +98,7 @@
     stream.fired.delete();
     stream.frames_total = 0;
     stream.global_now = new();
+    stream_b.global_now = stream.global_now;
     board = new();
     model_valid = 0;
     active_copy = 0;
@@ -116,6 +117,7 @@
     expect_reg(REG_FRAME_HDR, 0, 0, "FRAME_HDR after reset");
     expect_reg(REG_FRAME_LEN, 0, 32'h300, "FRAME_LEN after reset");
     expect_reg(REG_TYPE_OFFSET, 0, 2, "TYPE_OFFSET after reset");
+    check_line_reset("after reset");
     for (int k = 0; k < Filters; k++) begin
       expect_reg(REG_FILTER_CFG, k, 0, "FILTER.CFG after reset");
       expect_reg(REG_FILTER_GROUP, k, 0, "FILTER.GROUP after reset");

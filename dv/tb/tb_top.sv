@@ -14,6 +14,12 @@ module tb_top;
   logic [     BeatBytes-1:0] s_axis_tkeep;
   logic                      s_axis_tlast;
   logic [TimestampWidth-1:0] s_axis_tuser;
+  logic                      s_axis_b_tvalid;
+  logic                      s_axis_b_tready;
+  logic [     DataWidth-1:0] s_axis_b_tdata;
+  logic [     BeatBytes-1:0] s_axis_b_tkeep;
+  logic                      s_axis_b_tlast;
+  logic [TimestampWidth-1:0] s_axis_b_tuser;
   logic                      m_dec_valid;
   logic [   RecordWidth-1:0] m_dec_data;
   logic                      m_log_tvalid;
@@ -52,6 +58,12 @@ module tb_top;
       .s_axis_tkeep  (s_axis_tkeep),
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
+      .s_axis_b_tvalid(s_axis_b_tvalid),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (s_axis_b_tdata),
+      .s_axis_b_tkeep (s_axis_b_tkeep),
+      .s_axis_b_tlast (s_axis_b_tlast),
+      .s_axis_b_tuser (s_axis_b_tuser),
       .m_dec_valid   (m_dec_valid),
       .m_dec_data    (m_dec_data),
       .m_log_tvalid  (m_log_tvalid),
@@ -88,6 +100,10 @@ module tb_top;
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),
       .s_axis_tlast  (s_axis_tlast),
+      .s_axis_b_tvalid(s_axis_b_tvalid),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (s_axis_b_tdata),
+      .s_axis_b_tlast (s_axis_b_tlast),
       .m_dec_valid   (m_dec_valid),
       .m_log_tvalid  (m_log_tvalid),
       .m_log_tready  (m_log_tready),
@@ -121,6 +137,8 @@ module tb_top;
   kw_feed          feed;
   kw_item          items[$];
   kw_stream_driver stream;
+  kw_stream_driver stream_b;
+  kw_rng           line_b_rng;
   kw_axil_driver   axil;
   kw_monitor       monitor;
   kw_model         model;
@@ -198,7 +216,7 @@ module tb_top;
       low_edges = 0;
     end
     if (in_reset && ((!rst_n && low_edges > 1) || (rst_n && since_rise <= 2))) begin
-      if (s_axis_tready !== 1'b0 || s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 ||
+      if (s_axis_tready !== 1'b0 || s_axis_b_tready !== 1'b0 || s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 ||
           s_axil_arready !== 1'b0 || s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0 ||
           m_dec_valid !== 1'b0 || m_log_tvalid !== 1'b0 || irq !== 1'b0)
         fail($sformatf("a port is active during reset at edge %0d", now));
@@ -210,10 +228,12 @@ module tb_top;
       first_ready_edge = now;
     end
     if (in_reset && rst_n && since_rise > 6) fail("s_axis_tready still low 6 cycles after reset");
+    if (!in_reset && s_axis_b_tready !== 1'b1) fail($sformatf("s_axis_b_tready low outside reset at edge %0d", now));
 
     // Outputs are not sampled while the block is in reset
     if (in_reset) begin
       stream.tick(now, 1'b0);
+      stream_b.tick(now, 1'b0);
       axil.tick(now, 1'b0, 1'b0, 1'b0, 2'b00, 1'b0, 1'b0, '0, 2'b00);
     end else begin
       monitor.sample(now, m_dec_valid === 1'b1, m_dec_data, m_log_tvalid === 1'b1, m_log_tready, m_log_tdata);
@@ -221,6 +241,7 @@ module tb_top;
         fail($sformatf("unknown value on m_dec at edge %0d", now));
       if (m_log_tvalid === 1'b1 && m_log_tlast !== 1'b1) fail("m_log_tlast low on a transfer");
       stream.tick(now, s_axis_tready === 1'b1);
+      stream_b.tick(now, s_axis_b_tready === 1'b1);
       axil.tick(now, s_axil_awready === 1'b1, s_axil_wready === 1'b1, s_axil_bvalid === 1'b1, s_axil_bresp,
                 s_axil_arready === 1'b1, s_axil_rvalid === 1'b1, s_axil_rdata, s_axil_rresp);
     end
@@ -239,6 +260,11 @@ module tb_top;
     s_axis_tkeep   <= stream.keep;
     s_axis_tlast   <= stream.last;
     s_axis_tuser   <= stream.user;
+    s_axis_b_tvalid <= stream_b.valid;
+    s_axis_b_tdata <= stream_b.data;
+    s_axis_b_tkeep <= stream_b.keep;
+    s_axis_b_tlast <= stream_b.last;
+    s_axis_b_tuser <= stream_b.user;
     s_axil_awvalid <= axil.awvalid;
     s_axil_awaddr  <= axil.awaddr;
     s_axil_wvalid  <= axil.wvalid;
@@ -313,6 +339,7 @@ module tb_top;
     reset_edge = edge_count;
     wait_cycles(cycles);
     stream.abandon();
+    stream_b.abandon();
     axil.abandon();
     rst_n <= 1'b1;
     model_valid = 0;
@@ -320,6 +347,7 @@ module tb_top;
     swap_count = 0;
     arm_failures = 0;
     stream.global_now = new();
+    stream_b.global_now = stream.global_now;
   endtask
 
   task automatic wait_ready();
@@ -337,6 +365,7 @@ module tb_top;
     end
     wait_cycles(3);
     stream.global_now = g;
+    stream_b.global_now = stream.global_now;
   endtask
 
   // Live tables, logged for the model
@@ -555,7 +584,7 @@ module tb_top;
   // Wait for every record and log copy to leave
   task automatic drain();
     int unsigned quiet = 0;
-    while (!stream.idle()) @(posedge clk);
+    while (!stream.idle() || !stream_b.idle()) @(posedge clk);
     wait_cycles(64);
     log_hold = 0;
     log_ready_pct = 100;
@@ -571,8 +600,9 @@ module tb_top;
     bit [31:0] hi;
     bit [31:0] irq_status;
     longint unsigned expect_count[Counters];
-    $display("[tb] %s: model over %0d frames", label, stream.sent.size());
-    model.run(stream.sent);
+    $display("[tb] %s: model over %0d frames", label, stream.sent.size() + stream_b.sent.size());
+    if (two_lines) ab_model();
+    else model.run(stream.sent);
     foreach (model.errors[i]) $display("[model] %s", model.errors[i]);
     if (model.errors.size() > 0) fail({"model: ", model.errors[0]});
     board.compare(model.expected, monitor.dec);
@@ -590,8 +620,10 @@ module tb_top;
     end
     reg_read(REG_IRQ_STATUS, 0, irq_status);
     if (irq_status[IrqSwapped] != (swap_count > 0) || irq_status[IrqArmFailed] != (arm_failures > 0) ||
-        irq_status[IrqRetract] != (model.count[CNT_RETRACTS] > 0) || irq_status[IrqLogDrop] != (board.log_dropped > 0))
+        irq_status[IrqRetract] != (model.count[CNT_RETRACTS] > 0) || irq_status[IrqLogDrop] != (board.log_dropped > 0) ||
+        irq_status[IrqLineDownB:IrqLineDownA] != down_seen)
       board.error($sformatf("IRQ_STATUS is 0x%08h", irq_status));
+    if (two_lines) check_line_status();
     if (feed.option("equal_scores") != 0) begin
       bit [21:0] first;
       bit have = 0;
@@ -606,6 +638,7 @@ module tb_top;
       if (!have) board.error("no decision to compare scores");
     end
     print_figures(label);
+    if (two_lines) print_line_figures(label);
     if (board.errors.size() > 0) fail(board.errors[0]);
   endtask
 
@@ -675,12 +708,26 @@ module tb_top;
     check_all("traffic");
   endtask
 
-  localparam bit [17:0] holes[12] = '{
+  // Second-line registers at their reset values
+  task automatic check_line_reset(string when);
+    expect_reg(REG_LINE_CTRL, 0, 32'h1, {"LINE_CTRL ", when});
+    expect_reg(REG_SEQUENCE_FIELD, 0, 0, {"SEQUENCE_FIELD ", when});
+    expect_reg(REG_IDLE_LIMIT, 0, 0, {"IDLE_LIMIT ", when});
+    expect_reg(REG_RESYNC, 0, 0, {"RESYNC ", when});
+    expect_reg(REG_LINE_STATUS, 0, 0, {"LINE_STATUS ", when});
+    expect_reg(REG_LONGEST_WAIT, 0, 0, {"LONGEST_WAIT ", when});
+    for (int k = 0; k < Filters; k++) expect_reg(REG_NEWEST, k, 0, {"NEWEST ", when});
+  endtask
+
+  localparam bit [17:0] holes[15] = '{
       18'h0000C,
       18'h0002C,
+      18'h00048,
+      18'h0007C,
+      18'h000C0,
       18'h00180,
       18'h00214,
-      18'h004A8,
+      18'h00588,
       18'h0100C,
       18'h02000,
       18'h03800,
@@ -707,6 +754,10 @@ module tb_top;
     expect_reg(REG_FRAME_HDR, 0, 0, "FRAME_HDR reset");
     expect_reg(REG_FRAME_LEN, 0, 32'h300, "FRAME_LEN reset");
     expect_reg(REG_TYPE_OFFSET, 0, 2, "TYPE_OFFSET reset");
+    check_line_reset("reset");
+    if (kw_reg_addr(REG_COUNTER_COUNT, 0) != Counters)
+      fail($sformatf("the register header has %0d counters, the testbench %0d", kw_reg_addr(REG_COUNTER_COUNT, 0),
+                     Counters));
     for (int k = 0; k < Filters; k++) begin
       expect_reg(REG_FILTER_CFG, k, 0, "FILTER.CFG reset");
       expect_reg(REG_FILTER_GROUP, k, 0, "FILTER.GROUP reset");
@@ -725,8 +776,28 @@ module tb_top;
 
     // Read and write of every RW register, unimplemented bits read as zero
     reg_write(REG_IRQ_ENABLE, 0, 32'hFFFF_FFFF);
-    expect_reg(REG_IRQ_ENABLE, 0, 32'hF, "IRQ_ENABLE");
+    expect_reg(REG_IRQ_ENABLE, 0, 32'h3F, "IRQ_ENABLE");
     reg_write(REG_IRQ_ENABLE, 0, 0);
+    reg_write(REG_SEQUENCE_FIELD, 0, 32'hFFFF_FFFF);
+    expect_reg(REG_SEQUENCE_FIELD, 0, 32'h3FF, "SEQUENCE_FIELD");
+    reg_write(REG_SEQUENCE_FIELD, 0, 32'h0000_0105);
+    expect_reg(REG_SEQUENCE_FIELD, 0, 32'h0000_0105, "SEQUENCE_FIELD");
+    reg_write(REG_SEQUENCE_FIELD, 0, 0);
+    reg_write(REG_IDLE_LIMIT, 0, 32'hFFFF_FFFF);
+    expect_reg(REG_IDLE_LIMIT, 0, 32'hFFFF_FFFF, "IDLE_LIMIT");
+    reg_write(REG_IDLE_LIMIT, 0, 0);
+    expect_reg(REG_IDLE_LIMIT, 0, 0, "IDLE_LIMIT");
+    reg_write(REG_LINE_CTRL, 0, 32'hFFFF_FFFC);
+    expect_reg(REG_LINE_CTRL, 0, 32'h0, "LINE_CTRL");
+    reg_write(REG_LINE_CTRL, 0, 32'hFFFF_FFFF);
+    expect_reg(REG_LINE_CTRL, 0, 32'h3, "LINE_CTRL");
+    reg_write(REG_LINE_CTRL, 0, 32'h1);
+    expect_reg(REG_LINE_CTRL, 0, 32'h1, "LINE_CTRL");
+    reg_write(REG_RESYNC, 0, 32'hFFFF_FFFF);
+    expect_reg(REG_RESYNC, 0, 0, "RESYNC read");
+    reg_write(REG_LONGEST_WAIT, 0, 32'h1234_5678);
+    expect_reg(REG_LONGEST_WAIT, 0, 0, "LONGEST_WAIT after a write");
+    expect_reg(REG_LINE_STATUS, 0, 0, "LINE_STATUS with line B disabled");
     reg_write(REG_FRAME_HDR, 0, 32'hFFFF_FF5A);
     expect_reg(REG_FRAME_HDR, 0, 32'h5A, "FRAME_HDR");
     reg_write(REG_FRAME_LEN, 0, 32'hFFFF_FFFF);
@@ -787,6 +858,12 @@ module tb_top;
     expect_slverr_write(reg_addr(REG_CTX_CRC_SEEN), 32'h3, "CTX_CRC_SEEN");
     expect_slverr_write(reg_addr(REG_COUNTER_LO, 5), 32'h3, "COUNTER.LO");
     expect_slverr_write(reg_addr(REG_COUNTER_HI, 5), 32'h3, "COUNTER.HI");
+    expect_slverr_write(reg_addr(REG_COUNTER_LO, Counters - 1), 32'h3, "last COUNTER.LO");
+    expect_slverr_write(reg_addr(REG_LINE_STATUS), 32'h3, "LINE_STATUS");
+    expect_slverr_write(reg_addr(REG_NEWEST, 0), 32'h3, "NEWEST[0]");
+    expect_slverr_write(reg_addr(REG_NEWEST, Filters - 1), 32'h3, "NEWEST[15]");
+    expect_slverr_write(reg_addr(REG_LINE_CTRL), 32'h3, "LINE_CTRL strobe", 4'h1);
+    expect_reg(REG_LINE_CTRL, 0, 32'h1, "LINE_CTRL after a bad strobe");
     expect_slverr_write(reg_addr(REG_FRAME_HDR), 32'h11, "FRAME_HDR strobe", 4'h1);
     expect_slverr_write(reg_addr(REG_IRQ_ENABLE), 32'hF, "IRQ_ENABLE strobe", 4'h7);
     expect_reg(REG_FRAME_HDR, 0, 32'h5A, "FRAME_HDR after a bad strobe");
@@ -1229,6 +1306,7 @@ module tb_top;
     stream.sent.delete();
     stream.frames_total = 0;
     stream.global_now = new();
+    stream_b.global_now = stream.global_now;
     board = new();
     model_valid = 0;
     active_copy = 0;
@@ -1283,6 +1361,7 @@ module tb_top;
 `include "tb_reset_tests.svh"
 `include "tb_axil_tests.svh"
 `include "tb_config_tests.svh"
+`include "tb_ab_tests.svh"
 
   // Ladder model for one end of the score range
   function automatic kw_image new_ladder(string name, int side, bit pinned);
@@ -1412,6 +1491,11 @@ module tb_top;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
     s_axis_tuser = '0;
+    s_axis_b_tvalid = 1'b0;
+    s_axis_b_tdata = '0;
+    s_axis_b_tkeep = '0;
+    s_axis_b_tlast = 1'b0;
+    s_axis_b_tuser = '0;
     m_log_tready = 1'b0;
     s_axil_awvalid = 1'b0;
     s_axil_awaddr = '0;
@@ -1448,12 +1532,16 @@ module tb_top;
     traffic_rng = new(64'(seed) ^ 64'h7472_6166_6669_6300);
     feed = new();
     stream = new(rng);
+    // Line B draws its filler bytes from a source of its own, so that line A's beats stay the same
+    line_b_rng = new(64'(seed) ^ 64'h6C69_6E65_6200_0000);
+    stream_b = new(line_b_rng);
     axil = new();
     axil.arm_addr = reg_addr(REG_CTX_ARM);
     monitor = new();
     model = new();
     board = new();
     stream.global_now = new();
+    stream_b.global_now = stream.global_now;
     if (test_name != "model_selfcheck") begin
       string err;
       err = feed.read(feed_path);
@@ -1501,7 +1589,8 @@ module tb_top;
       "config_ordering",
       "fcs_state",
       "fcs_state_cam",
-      "score_limits": return 1;
+      "score_limits",
+      "ab_reset": return 1;
       default: return 0;
     endcase
   endfunction
@@ -1681,7 +1770,25 @@ module tb_top;
 
   initial begin
     wait (dispatch);
-    if (!directed_test(test_name)) begin
+    if (test_name == "ab_reset") begin
+      test_ab_reset();
+      finish_test();
+    end
+  end
+
+  // Two-line traffic tests share one body
+  initial begin
+    wait (dispatch);
+    if (!directed_test(test_name) && test_name.substr(0, 2) == "ab_") begin
+      ab_traffic(test_name != "ab_rate");
+      if (test_name == "ab_line_down") check_line_down_irq();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (dispatch);
+    if (!directed_test(test_name) && test_name.substr(0, 2) != "ab_") begin
       test_traffic();
       finish_test();
     end

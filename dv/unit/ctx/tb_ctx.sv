@@ -82,6 +82,15 @@ module tb_ctx;
   cnt_feature_t                       count_feature = '0;
   cnt_align_t                         count_align = '0;
   cnt_ctx_t                           count_ctx;
+  acfg_t                              arbiter_config;
+  arb_status_t                        arbiter_status;
+  cnt_arbiter_t                       count_arbiter = '0;
+
+  // Line A alone, whose frame ends all count
+  always_comb begin
+    arbiter_status               = '0;
+    arbiter_status.ingress_taken = 2'b01;
+  end
 
   kw_reset_sync u_reset_sync (
       .clk    (clk),
@@ -106,7 +115,10 @@ module tb_ctx;
       .cnt_extract_t  (cnt_extract_t),
       .cnt_feature_t  (cnt_feature_t),
       .cnt_align_t    (cnt_align_t),
-      .cnt_ctx_t      (cnt_ctx_t)
+      .cnt_ctx_t      (cnt_ctx_t),
+      .acfg_t         (acfg_t),
+      .arb_status_t   (arb_status_t),
+      .cnt_arbiter_t  (cnt_arbiter_t)
   ) u_csr (
       .clk            (clk),
       .rst_n          (reset_n),
@@ -139,12 +151,16 @@ module tb_ctx;
       .act_write_o    (act_write),
       .act_query_o    (act_query),
       .act_data_i     (act_data),
-      .count_ingress_i(count_ingress),
+      .acfg_o         (arbiter_config),
+      .arb_status_i   (arbiter_status),
+      .count_ingress_a_i(count_ingress),
+      .count_ingress_b_i('0),
       .count_split_i  (count_split),
       .count_extract_i(count_extract),
       .count_feature_i(count_feature),
       .count_align_i  (count_align),
       .count_ctx_i    (count_ctx),
+      .count_arbiter_i(count_arbiter),
       .irq            (irq)
   );
 
@@ -1031,7 +1047,7 @@ module tb_ctx;
         18'h00214,
         18'h002FC,
         18'h00300,
-        18'h004A8,
+        18'h00588,
         18'h0100C,
         18'h01FFC,
         18'h02000,
@@ -1167,7 +1183,8 @@ module tb_ctx;
     count_feature = '0;
     for (int n = 0; n < CNT_COUNT; n++) begin
       logic [63:0] delta;
-      delta = (n == CNT_SWAPS) ? 0 : (n == CNT_FIELD_OVERFLOW) ? 15
+      // The line arbiter counters get no events in this testbench
+      delta = (n == CNT_SWAPS || n >= CNT_LINE_ACCEPTED) ? 0 : (n == CNT_FIELD_OVERFLOW) ? 15
           : (n == CNT_FEATURE_OVERFLOW) ? 17 : (n == CNT_LOG_DROPS) ? 21 : 64'(n + 1);
       read_counter(n, counter);
       if (counter != expected[n] + delta) begin
@@ -1202,7 +1219,7 @@ module tb_ctx;
     read_expect(RegIrqStatus, 32'h4, Okay);
     if (irq !== 1'b0) $fatal(1, "irq without an enable");
     write_ok(RegIrqEnable, 32'hFFFF_FFF4);
-    read_expect(RegIrqEnable, 32'h4, Okay);
+    read_expect(RegIrqEnable, 32'h34, Okay);
     @(negedge clk);
     if (irq !== 1'b1) $fatal(1, "irq low with an enabled status bit");
     write_ok(RegIrqStatus, 32'h4);

@@ -1,0 +1,473 @@
+  // Two-line tests
+
+  // Settings of the run, each from the edge at which the arbiter acts on it
+  kw_merge     merge;
+  bit          two_lines;
+  bit [9:0]    sequence_word;
+  longint      enable_at[$];
+  bit [1:0]    enable_to[$];
+  longint      resync_at[$];
+  bit [31:0]   resync_to[$];
+  longint      limit_at[$];
+  int unsigned limit_to[$];
+  longint      ab_base;
+  bit          ab_sampling;
+
+  // LINE_STATUS reads during the traffic, checked against the merge model afterwards
+  kw_axil_req  status_reads[$];
+
+  // Copies in the merged stream, in merged order, and the waits seen in them
+  kw_frame     merged_copies[$];
+  bit [1:0]    down_seen;
+  int unsigned lead_changes;
+
+  function automatic kw_reg_e line_reg(string name);
+    case (name)
+      "LINE_CTRL": return REG_LINE_CTRL;
+      "SEQUENCE_FIELD": return REG_SEQUENCE_FIELD;
+      "IDLE_LIMIT": return REG_IDLE_LIMIT;
+      "RESYNC": return REG_RESYNC;
+      default: return REG_LONGEST_WAIT;
+    endcase
+  endfunction
+
+  // Write a second-line register and note when it takes effect
+  task automatic line_write(string name, bit [31:0] value);
+    kw_axil_req req;
+    if (!(name inside {"LINE_CTRL", "SEQUENCE_FIELD", "IDLE_LIMIT", "RESYNC", "LONGEST_WAIT"}))
+      fail({"stimulus: unknown register ", name});
+    axil_write(reg_addr(line_reg(name)), value, req);
+    if (req.resp != 2'b00) fail($sformatf("write of %s got response %0d", name, req.resp));
+    $display("[tb] %s = 0x%08h, data at edge %0d, response at %0d", name, value, req.w_edge, req.b_edge);
+    case (name)
+      "LINE_CTRL": begin
+        enable_at.push_back(req.b_edge + 2);
+        enable_to.push_back(value[1:0]);
+      end
+      "RESYNC": begin
+        resync_at.push_back(req.b_edge + 2);
+        resync_to.push_back(value);
+      end
+      "IDLE_LIMIT": begin
+        limit_at.push_back(req.b_edge);
+        limit_to.push_back(value);
+      end
+      "SEQUENCE_FIELD": sequence_word = value[9:0];
+      default: ;
+    endcase
+  endtask
+
+  // Globals, tables, one model and the line settings of the feed
+  task automatic ab_setup(output kw_image img_a);
+    setup(1, img_a);
+    two_lines = 1;
+    line_write("SEQUENCE_FIELD", 32'(feed.option("sequence_field")));
+    if (feed.option("lines", 1) != 1) line_write("LINE_CTRL", 32'(feed.option("lines")));
+  endtask
+
+  // Read LINE_STATUS now and then while the lines run
+  task automatic sample_status();
+    while (ab_sampling) begin
+      kw_axil_req req;
+      axil_read(reg_addr(REG_LINE_STATUS), req);
+      if (req.resp != 2'b00) fail("LINE_STATUS read refused");
+      status_reads.push_back(req);
+      wait_cycles(rng.range(5, 60));
+    end
+  endtask
+
+  // Queue every copy at its edge and carry out the register steps
+  task automatic ab_run_items();
+    kw_reg_step steps[$];
+    ab_base = edge_count + 32;
+    foreach (items[i]) begin
+      if (items[i].step != null) steps.push_back(items[i].step);
+      else if (items[i].frame != null && items[i].frame.copy) begin
+        kw_frame fr = new(items[i].frame);
+        fr.earliest = ab_base + items[i].frame.start;
+        if (items[i].frame.port == 0) stream.queue.push_back(fr);
+        else stream_b.queue.push_back(fr);
+      end
+    end
+    $display("[tb] %0d copies on line A and %0d on line B from edge %0d", stream.queue.size(), stream_b.queue.size(),
+             ab_base);
+    foreach (steps[i]) begin
+      while (edge_count + 2 < ab_base + steps[i].at) @(posedge clk);
+      line_write(steps[i].name, steps[i].value);
+    end
+    while (!stream.idle() || !stream_b.idle()) @(posedge clk);
+  endtask
+
+  // Two-line traffic, optionally with LINE_STATUS reads and swaps
+  task automatic ab_traffic(bit sample);
+    kw_image img_a;
+    kw_image img_b;
+    ab_setup(img_a);
+    if (swaps_wanted > 0) img_b = new_ensemble("model_b");
+    traffic_done = 0;
+    ab_sampling = sample;
+    fork
+      begin
+        ab_run_items();
+        ab_sampling = 0;
+        if (swaps_wanted == 0) traffic_done = 1;
+      end
+      if (sample) sample_status();
+      if (swaps_wanted > 0) run_swaps(img_a, img_b);
+    join
+    drain();
+    check_all(test_name);
+  endtask
+
+  // Merge model of the run, then the transaction-level model over the copies it accepts
+  task automatic ab_model();
+    kw_frame port_frames[$];
+    kw_frame counted[$];
+    kw_frame both[2][$];
+    longint last_edge = 0;
+    int unsigned next_read = 0;
+    bit lead_before = 0;
+    merge = new(Cfg.sequence_window, Filters, Cfg.line_buffer_beats, Cfg.line_buffer_frames);
+    foreach (enable_at[i]) merge.set_enable(enable_at[i], enable_to[i]);
+    foreach (resync_at[i]) merge.resync(resync_at[i], resync_to[i]);
+    foreach (limit_at[i]) merge.set_idle_limit(limit_at[i], limit_to[i]);
+    both[0] = stream.sent;
+    both[1] = stream_b.sent;
+
+    // Port frames, with the channel and number that the merge judges them by
+    for (int l = 0; l < 2; l++)
+      foreach (both[l][i]) begin
+        kw_frame fr = both[l][i];
+        longint capture[$];
+        bit [31:0] number;
+        int unsigned sequence_beat;
+        int channel;
+        kw_merge_frame mf;
+        if (fr.beats_sent == 0) continue;
+        for (int b = 0; b < fr.beats_sent; b++) capture.push_back(fr.beat_edge[b]);
+        channel = kw_model::frame_channel(fr, sequence_word, number, sequence_beat);
+        mf = merge.add_frame(l, capture, channel, sequence_beat, number, fr.data.fcs && fr.beats_sent == fr.beats());
+        mf.user = port_frames.size();
+        port_frames.push_back(fr);
+        if (capture[$] > last_edge) last_edge = capture[$];
+      end
+
+    // Step the merge to the end, checking LINE_STATUS reads on the way
+    down_seen = 0;
+    lead_changes = 0;
+    while (merge.now < last_edge + 400 || next_read < status_reads.size()) begin
+      merge.run_until(merge.now + 1);
+      if (merge.lead != lead_before) begin
+        lead_changes++;
+        cover_lead_change(merge.lead);
+      end
+      lead_before = merge.lead;
+      while (next_read < status_reads.size() && status_reads[next_read].b_edge <= merge.now) begin
+        kw_axil_req rd = status_reads[next_read];
+        check_status_read(rd);
+        next_read++;
+      end
+    end
+    if ($test$plusargs("MERGE_TRACE"))
+      foreach (merge.frames[i]) begin
+        kw_merge_frame mf = merge.frames[i];
+        $display("[merge] %s: state %s verdict %s at %0d, passes %0d, cuts %0d, played %0d, first merged %0d, overflow %0d",
+                 mf.describe(), mf.state.name(), mf.verdict.name(), mf.verdict_edge, mf.passes, mf.cuts, mf.played,
+                 mf.merged[0], mf.overflow);
+      end
+    foreach (merge.free_orders[i])
+      if (i < 10) $display("[tb] merge model: order free at edge %0d: %s", merge.free_orders[i].at,
+                           merge.free_orders[i].what);
+
+    // RX counters from every frame that a line did not ignore
+    foreach (merge.frames[i]) if (merge.frames[i].state != MERGE_IGNORED) counted.push_back(port_frames[merge.frames[i].user]);
+    model.rx_only = 1;
+    model.run(counted);
+    model.rx_only = 0;
+
+    // Messages from the accepted copies, at their merged edges
+    merged_copies.delete();
+    foreach (merge.frames[i]) begin
+      kw_merge_frame mf = merge.frames[i];
+      cover_merge_frame(mf);
+      if (mf.accepted()) begin
+        kw_frame port = port_frames[mf.user];
+        kw_frame fr = new(port.data);
+        fr.beats_sent = port.beats_sent;
+        fr.global_cfg = port.global_cfg;
+        fr.port_edge = port.beat_edge;
+        foreach (fr.beat_edge[b]) fr.beat_edge[b] = mf.merged[b];
+        merged_copies.push_back(fr);
+      end
+    end
+    merged_copies.sort() with (item.beat_edge[0]);
+    foreach (merged_copies[i]) merged_copies[i].number = i;
+    model.skip_rx = 1;
+    model.run(merged_copies);
+    model.skip_rx = 0;
+    cover_held_twins();
+
+    // Arbiter counters and status
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < LineCounters; k++) model.count[CNT_LINE_ACCEPTED+LineCounters*l+k] = merge.counters[l][k];
+      down_seen[l] = merge.down_events[l].size() > 0;
+      if (down_seen[l]) cover_line_down(l);
+    end
+    for (int c = 0; c < Filters; c++) model.count[CNT_LOST+c] = merge.lost[c];
+    $display("[tb] merge model: %0d copies in the merged stream, %0d accepted, %0d lead changes",
+             merge.beats.size() > 0 ? merged_stream_frames() : 0, merged_copies.size(), lead_changes);
+  endtask
+
+  function automatic int unsigned merged_stream_frames();
+    int unsigned n = 0;
+    foreach (merge.beats[i]) if (merge.beats[i].first) n++;
+    return n;
+  endfunction
+
+  // A LINE_STATUS read returns the status of an edge from its address to its data
+  function automatic void check_status_read(kw_axil_req rd);
+    bit [31:0] want = {merge.seeded_mask()[15:0], 11'd0, merge.lead, 2'd0, merge.down};
+    // Reads span a few edges, so a read that differs is replayed over its span later
+    if (rd.rdata != want) status_mismatches.push_back(rd);
+  endfunction
+
+  kw_axil_req status_mismatches[$];
+
+  // Status, NEWEST and LONGEST_WAIT after the traffic, and the reads that differed from the model
+  task automatic check_line_status();
+    bit [31:0] data;
+    bit [31:0] want;
+    int unsigned unexplained = 0;
+    foreach (status_mismatches[i]) begin
+      kw_axil_req rd = status_mismatches[i];
+      if (!status_seen(rd)) begin
+        unexplained++;
+        if (unexplained <= 5)
+          board.error($sformatf("LINE_STATUS read between edges %0d and %0d is 0x%08h, which the model never shows then",
+                                rd.a_edge, rd.b_edge, rd.rdata));
+      end
+    end
+    $display("[tb] %0d LINE_STATUS reads during the traffic, %0d of them checked over their span", status_reads.size(),
+             status_mismatches.size());
+    want = {merge.seeded_mask()[15:0], 11'd0, merge.lead, 2'd0, merge.down};
+    reg_read(REG_LINE_STATUS, 0, data);
+    if (data != want) board.error($sformatf("LINE_STATUS is 0x%08h, expected 0x%08h", data, want));
+    for (int c = 0; c < Filters; c++) begin
+      reg_read(REG_NEWEST, c, data);
+      if (data != merge.newest[c]) board.error($sformatf("NEWEST[%0d] is %0d, expected %0d", c, data, merge.newest[c]));
+    end
+    reg_read(REG_LONGEST_WAIT, 0, data);
+    if (data != 32'(merge.longest_wait))
+      board.error($sformatf("LONGEST_WAIT is %0d, expected %0d", data, merge.longest_wait));
+  endtask
+
+  // Replay the merge model over a read's span and look for the value read
+  function automatic bit status_seen(kw_axil_req rd);
+    kw_merge replay = new(Cfg.sequence_window, Filters, Cfg.line_buffer_beats, Cfg.line_buffer_frames);
+    foreach (enable_at[i]) replay.set_enable(enable_at[i], enable_to[i]);
+    foreach (resync_at[i]) replay.resync(resync_at[i], resync_to[i]);
+    foreach (limit_at[i]) replay.set_idle_limit(limit_at[i], limit_to[i]);
+    foreach (merge.frames[i])
+      void'(replay.add_frame(merge.frames[i].line, merge.frames[i].capture, merge.frames[i].channel,
+                             merge.frames[i].sequence_beat, merge.frames[i].number, merge.frames[i].fcs_error));
+    // DOWN may be set up to 2 edges late and cleared up to 2 edges after a first beat
+    replay.run_until(rd.a_edge - 3);
+    for (longint e = rd.a_edge - 3; e <= rd.b_edge; e++) begin
+      bit [31:0] want;
+      replay.run_until(e);
+      want = {replay.seeded_mask()[15:0], 11'd0, replay.lead, 2'd0, replay.down};
+      if (want[31:4] == rd.rdata[31:4] && (rd.rdata[1:0] == want[1:0] || rd.rdata[1:0] == down_around(replay, e)))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // DOWN bits an edge or two either side of the model's
+  function automatic bit [1:0] down_around(kw_merge replay, longint e);
+    bit [1:0] value = replay.down;
+    for (int l = 0; l < 2; l++)
+      foreach (replay.down_events[l][k])
+        if (replay.down_events[l][k] > e - 3 && replay.down_events[l][k] <= e + 2) value[l] = ~value[l];
+    return value;
+  endfunction
+
+  // A twin held in its buffer while its first copy ended errored, by how the twin ended
+  function automatic void cover_held_twins();
+    foreach (merge.frames[i]) begin
+      kw_merge_frame twin = merge.frames[i];
+      if (!twin.played || twin.verdict != MERGE_NEW) continue;
+      foreach (merge.frames[j]) begin
+        kw_merge_frame first = merge.frames[j];
+        if (first.line != twin.line && first.channel == twin.channel && first.number == twin.number &&
+            first.verdict == MERGE_NEW && first.fcs_error && first.verdict_edge < twin.verdict_edge)
+          cover_twin(twin.fcs_error);
+      end
+    end
+  endfunction
+
+  // Figures of a two-line run
+  function automatic void print_line_figures(string label);
+    for (int l = 0; l < 2; l++)
+      $display("[tb] %s: line %s: %0d accepted, %0d duplicate, %0d stale, %0d overflow, %0d cut, %0d delayed", label,
+               l == 0 ? "A" : "B", merge.counters[l][MERGE_ACCEPTED], merge.counters[l][MERGE_DUPLICATES],
+               merge.counters[l][MERGE_STALES], merge.counters[l][MERGE_OVERFLOWS], merge.counters[l][MERGE_CUTS],
+               merge.counters[l][MERGE_DELAYED]);
+    $display("[tb] %s: delayed frames %0d, longest wait %0d cycles, %0d records left after a wait (longest %0d), %0d lead changes",
+             label, merge.counters[0][MERGE_DELAYED] + merge.counters[1][MERGE_DELAYED], merge.longest_wait,
+             board.waited, board.longest_wait, lead_changes);
+  endfunction
+
+  // Reset in mid-traffic with both lines, then a frame on each line and an access in the first
+  // cycle after it
+  task automatic test_ab_reset();
+    kw_image img_a;
+    kw_model first_model;
+    kw_item rest[$];
+    longint cut;
+    int unsigned seen = 0;
+    ab_setup(img_a);
+    foreach (items[i]) begin
+      if (items[i].frame == null || !items[i].frame.copy) continue;
+      if (seen++ < items.size() / 2) begin
+        kw_frame fr = new(items[i].frame);
+        fr.earliest = edge_count + 32 + items[i].frame.start;
+        if (items[i].frame.port == 0) stream.queue.push_back(fr);
+        else stream_b.queue.push_back(fr);
+      end else rest.push_back(items[i]);
+    end
+    while (stream.frames_total < stream.queue.size() / 2 + 2) @(posedge clk);
+    while (!(stream.valid && stream.beat > 0 && stream_b.valid && stream_b.beat > 0)) @(posedge clk);
+
+    // Reset with a frame in progress on both lines
+    cut = edge_count;
+    $display("[tb] reset at edge %0d, line A frame %0d beat %0d, line B frame %0d beat %0d", cut, stream.frames_total,
+             stream.beat, stream_b.frames_total, stream_b.beat);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    in_reset = 1;
+    wait_cycles(3);
+    stream.abandon();
+    stream_b.abandon();
+    stream.queue.delete();
+    stream_b.queue.delete();
+    axil.abandon();
+    wait_cycles(64);
+    ab_model();
+    first_model = model;
+    board.compare(first_model.expected, monitor.dec, cut + 2);
+    if (first_model.errors.size() > 0) fail({"model: ", first_model.errors[0]});
+    if (board.errors.size() > 0) fail({"before reset: ", board.errors[0]});
+    $display("[tb] %0d records before the reset checked", board.checked);
+    foreach (monitor.dec[i]) if (monitor.dec[i].due > cut + 1 && monitor.dec[i].due < edge_count) fail("record during reset");
+
+    // Fresh view after reset; INST_ACT and both image copies are kept
+    model = new();
+    model.act_buy = first_model.act_buy;
+    model.act_sell = first_model.act_sell;
+    model.act_known = first_model.act_known;
+    monitor.dec.delete();
+    monitor.log.delete();
+    stream.sent.delete();
+    stream_b.sent.delete();
+    stream.frames_total = 0;
+    stream_b.frames_total = 0;
+    stream.global_now = new();
+    stream_b.global_now = stream.global_now;
+    board = new();
+    model_valid = 0;
+    active_copy = 0;
+    swap_count = 0;
+    enable_at.delete();
+    enable_to.delete();
+    resync_at.delete();
+    resync_to.delete();
+    limit_at.delete();
+    limit_to.delete();
+    status_reads.delete();
+    status_mismatches.delete();
+    sequence_word = 0;
+
+    // A frame on each line and a read in the first cycle after reset
+    begin
+      int first[2] = '{-1, -1};
+      kw_frame first_a;
+      kw_frame first_b;
+      kw_axil_req id_req = new();
+      foreach (rest[i]) if (first[rest[i].frame.port] < 0) first[rest[i].frame.port] = i;
+      if (first[0] < 0 || first[1] < 0) fail("stimulus: no copy left on a line for the first cycle after reset");
+      first_a = new(rest[first[0]].frame);
+      first_b = new(rest[first[1]].frame);
+      first_a.earliest = 0;
+      first_b.earliest = 0;
+      stream.queue.push_back(first_a);
+      stream_b.queue.push_back(first_b);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      id_req.addr = reg_addr(REG_ID);
+      axil.rq.push_back(id_req);
+      while (in_reset) @(posedge clk);
+      while (!id_req.done) @(posedge clk);
+      if (id_req.rdata != kw_reg_addr(REG_ID_VALUE, 0)) fail("ID read in the first cycle after reset");
+      if (id_req.a_edge != first_ar_edge)
+        fail($sformatf("first AXI4-Lite address accepted at %0d, arready first high at %0d", id_req.a_edge, first_ar_edge));
+      if (stream.sent.size() == 0 || stream.sent[0].beat_edge[0] != first_ready_edge)
+        fail($sformatf("line A frame not accepted in the first cycle after reset (tready high at %0d)", first_ready_edge));
+      if (stream_b.sent.size() == 0 || stream_b.sent[0].beat_edge[0] != first_ready_edge)
+        fail($sformatf("line B frame not accepted in the first cycle after reset (tready high at %0d)", first_ready_edge));
+      $display("[tb] first transfers after reset at edge %0d on both lines", first_ready_edge);
+    end
+    while (!stream.idle() || !stream_b.idle()) @(posedge clk);
+
+    // Line B is disabled after reset, so its frame was ignored; enable both and run the rest
+    check_line_reset("after reset");
+    expect_reg(REG_CTX_STATUS, 0, 0, "CTX_STATUS after reset");
+    program_globals(feed.global_cfg);
+    foreach (feed.inst_key[i]) cam_commit(i, feed.inst_key[i], 1'b1, 1'b0);
+    begin
+      kw_axil_req arm_req;
+      copy_img[1] = img_a;
+      arm(img_a.crc(), 0, arm_req);
+    end
+    line_write("SEQUENCE_FIELD", 32'(feed.option("sequence_field")));
+    line_write("LINE_CTRL", 32'h3);
+    begin
+      longint base = edge_count + 32 - rest[0].frame.start;
+      for (int i = 0; i < rest.size(); i++) begin
+        kw_frame fr = new(rest[i].frame);
+        fr.earliest = base + rest[i].frame.start;
+        if (rest[i].frame.port == 0) stream.queue.push_back(fr);
+        else stream_b.queue.push_back(fr);
+      end
+    end
+    while (!stream.idle() || !stream_b.idle()) @(posedge clk);
+    traffic_done = 1;
+    drain();
+    check_all("after reset");
+  endtask
+
+  // The line-down interrupt reaches irq once enabled, and clears with its status bits
+  task automatic check_line_down_irq();
+    bit [31:0] status;
+    if (down_seen != 2'b11) fail($sformatf("stimulus: lines down %b, both expected", down_seen));
+    if (irq !== 1'b0) fail("irq high with IRQ_ENABLE clear");
+    reg_write(REG_IRQ_ENABLE, 0, 32'(1) << IrqLineDownB);
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq low with LINE_DOWN_B set and enabled");
+    reg_write(REG_IRQ_STATUS, 0, 32'(1) << IrqLineDownA);
+    reg_read(REG_IRQ_STATUS, 0, status);
+    if (status[IrqLineDownB:IrqLineDownA] != 2'b10) fail($sformatf("IRQ_STATUS 0x%08h after clearing LINE_DOWN_A", status));
+    reg_write(REG_IRQ_STATUS, 0, 32'(1) << IrqLineDownB);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq high after LINE_DOWN_B was cleared");
+    reg_read(REG_IRQ_STATUS, 0, status);
+    if (status[IrqLineDownB:IrqLineDownA] != 0) fail($sformatf("IRQ_STATUS 0x%08h after clearing both lines", status));
+    reg_write(REG_IRQ_ENABLE, 0, 0);
+    $display("[tb] line-down interrupt checked");
+  endtask
+
+  // Cover points of the merge, from the model's view of each frame
+  function automatic void cover_merge_frame(kw_merge_frame mf);
+    if (mf.state == MERGE_IGNORED || !mf.dual) return;
+    cover_line_frame(mf.line, int'(mf.verdict), mf.passes > 0 && !mf.played, mf.played, mf.cuts > 0, mf.delayed,
+                     mf.overflow);
+  endfunction

@@ -1,0 +1,750 @@
+// Line arbiter stimulus
+
+// Stimulus and prediction of one case: frames of both lines, settings and the model
+class tb_case;
+  kw_merge                model;
+  tb_frame                frames              [2][$];
+  tb_frame                by_model            [$];
+  tb_setting              settings            [$];
+  gcfg_t                  case_gcfg;
+  bit            [   7:0] sequence_offset;
+  bit                     sequence_wide;
+  bit                     sequence_big_endian;
+  longint                 reset_edge;
+  longint                 case_end;
+  int unsigned            missing_both;
+  longint                 not_before;
+  int                     gap_low;
+  int                     gap_high;
+  int unsigned            redraws;
+  int unsigned            free_orders;
+
+  static function bit [31:0] random32();
+    return $urandom;
+  endfunction
+
+  // Fresh model and stimulus after a reset at reset_edge
+  function void restart(longint last_reset_edge, bit [1:0] enable, int unsigned idle_limit);
+    reset_edge = last_reset_edge;
+    not_before = 0;
+    gap_low = 3;
+    gap_high = 8;
+    model = new(Window, Channels, BufferBeats, BufferFrames);
+    model.reset(reset_edge);
+    model.enable = enable;
+    model.idle_limit = idle_limit;
+    frames[0].delete();
+    frames[1].delete();
+    by_model.delete();
+    settings.delete();
+  endfunction
+
+  // Framing and filters of the case, the same on both lines
+  function void random_framing();
+    case_gcfg = '0;
+    for (int k = 0; k < int'(Channels); k++) begin
+      case_gcfg.filter[k].enable = 1'b1;
+      case_gcfg.filter[k].port_enable = 1'b1;
+      case_gcfg.filter[k].port = 16'(16'h5000 + k);
+      case_gcfg.filter[k].group = random32();
+    end
+    case_gcfg.header_length = 8'($urandom_range(8, 40));
+    case_gcfg.length_offset = 4'($urandom);
+    case_gcfg.length_wide = 1'($urandom);
+    case_gcfg.length_big_endian = 1'($urandom);
+    case_gcfg.length_adjust = 16'($urandom);
+    case_gcfg.type_offset = 4'($urandom);
+  endfunction
+
+  // Sequence field somewhere inside the datagram header
+  function void random_sequence_field();
+    sequence_wide = 1'($urandom_range(1));
+    sequence_offset = 8'($urandom_range(int'(case_gcfg.header_length) - (sequence_wide ? 8 : 4)));
+    sequence_big_endian = 1'($urandom_range(1));
+  endfunction
+
+  // Beat edges: gaps of one or two cycles, with the share of back-to-back beats given
+  function void line_edges(longint first, int unsigned beats, int unsigned dense_percent,
+                           output longint edges[$]);
+    longint at;
+
+    edges.delete();
+    at = first;
+    for (int unsigned i = 0; i < beats; i++) begin
+      edges.push_back(at);
+      at += ($urandom_range(99) < dense_percent) ? 1 : 2;
+    end
+  endfunction
+
+  // A datagram with random content, its number in the header
+  function tb_datagram new_datagram(int channel, bit [31:0] number, int unsigned beats);
+    tb_datagram datagram;
+    int unsigned field;
+    int unsigned sequence_beat;
+    bit [63:0] value;
+    int unsigned payload_starts[7] = '{42, 46, 50, 54, 62, 66, 86};
+
+    datagram = new();
+    datagram.channel = channel;
+    datagram.number = number;
+    datagram.payload_start = payload_starts[$urandom_range(6)];
+    sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                               sequence_wide);
+    if (beats <= sequence_beat) beats = sequence_beat + 1;
+    datagram.beats = beats;
+    datagram.bytes = new[beats * 16];
+    foreach (datagram.bytes[i]) datagram.bytes[i] = 8'($urandom);
+
+    // Place the number
+    field = datagram.payload_start + 32'(sequence_offset);
+    value = {random32(), number};
+    for (int i = 0; i < (sequence_wide ? 8 : 4); i++) begin
+      datagram.bytes[field+i] = sequence_big_endian ? value[8*((sequence_wide ? 7 : 3)-i)+:8] :
+          value[8*i+:8];
+    end
+
+    // Payload end in the last beat, or earlier with padding behind it
+    datagram.finish_beat = beats - 1;
+    if ($urandom_range(3) == 0) datagram.finish_beat = $urandom_range(sequence_beat, beats - 1);
+    datagram.finish_position = 5'($urandom_range(15));
+    return datagram;
+  endfunction
+
+  // A copy of a datagram on a line
+  function tb_frame add_copy(int unsigned line, tb_datagram datagram, longint edges[$],
+                             bit fcs_error);
+    tb_frame frame;
+    int unsigned field_end;
+    int unsigned sequence_beat;
+
+    frame = new();
+    frame.payload_start = datagram.payload_start;
+    frame.payload_beat = datagram.payload_start / 16;
+    field_end = datagram.payload_start + 32'(sequence_offset) + (sequence_wide ? 8 : 4) - 1;
+    sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                               sequence_wide);
+    frame.verdict_beat = (field_end / 16 == frame.payload_beat) ? sequence_beat : sequence_beat + 1;
+    frame.finish_beat = datagram.finish_beat;
+    frame.finish_position = datagram.finish_position;
+    frame.timestamp = {random32(), random32()};
+    frame.line_verdict = datagram.channel >= 0;
+    for (int i = 0; i < int'(edges.size()); i++) begin
+      bit [127:0] word;
+
+      for (int b = 0; b < 16; b++) begin
+        word[8*b+:8] = (16 * i + b < datagram.bytes.size()) ? datagram.bytes[16*i+b] : 8'($urandom);
+      end
+      // Source MAC names the line
+      if (i == 0) word[48+:48] = {40'h02_0000_0000, 8'(line)};
+      frame.data.push_back(word);
+    end
+    frame.model = model.add_frame(line, edges, datagram.channel, sequence_beat, datagram.number,
+                                  fcs_error);
+    frame.model.user = by_model.size();
+    frames[line].push_back(frame);
+    by_model.push_back(frame);
+    return frame;
+  endfunction
+
+  // Both copies of a datagram from their first edges; a negative edge leaves a copy out
+  function void add_pair(tb_datagram datagram, longint first_a, longint first_b, bit fcs_a,
+                         bit fcs_b, int unsigned dense_percent, bit same_pattern = 1);
+    longint edges_a[$];
+    longint edges_b[$];
+
+    line_edges(0, datagram.beats, dense_percent, edges_a);
+    if (same_pattern) edges_b = edges_a;
+    else line_edges(0, datagram.beats, dense_percent, edges_b);
+    foreach (edges_a[i]) edges_a[i] += first_a;
+    foreach (edges_b[i]) edges_b[i] += first_b;
+    if (first_a >= 0) void'(add_copy(0, datagram, edges_a, fcs_a));
+    if (first_b >= 0) void'(add_copy(1, datagram, edges_b, fcs_b));
+  endfunction
+
+  // Last capture edge of a line so far
+  function longint line_end(int unsigned line);
+    if (frames[line].size() == 0) return reset_edge;
+    return frames[line][$].model.last_edge();
+  endfunction
+
+  // Edge by which everything has drained
+  function longint drained();
+    return (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+  endfunction
+
+  // Numbers of which no copy was accepted
+  function int unsigned unaccepted();
+    bit taken[bit [31:0]];
+
+    foreach (model.frames[i]) begin
+      if (model.frames[i].channel < 0) continue;
+      if (!taken.exists(model.frames[i].number)) taken[model.frames[i].number] = 0;
+      if (model.frames[i].accepted()) taken[model.frames[i].number] = 1;
+    end
+    unaccepted = 0;
+    foreach (taken[n]) unaccepted += !taken[n];
+  endfunction
+
+  function longint sum_lost();
+    longint total = 0;
+    foreach (model.lost[c]) total += model.lost[c];
+    return total;
+  endfunction
+
+  // A setting driven after edge at, which the unit samples from edge at + 1
+  function void add_setting(longint at, int kind, bit [31:0] value);
+    tb_setting setting;
+
+    setting = new();
+    setting.at = at;
+    setting.kind = kind;
+    setting.value = value;
+    settings.push_back(setting);
+    case (kind)
+      SettingEnable: model.set_enable(at + 1, 2'(value));
+      SettingLimit: model.set_idle_limit(at + 1, value);
+      SettingResync: model.resync(at + 1, value);
+      default: model.clear_longest_wait(at + 1);
+    endcase
+  endfunction
+
+  // Build the case and predict it until drained, or halfway with cut, drawing the stimulus again
+  // while it meets a point where the specification leaves the order free
+  function bit prepare(int which, bit cut, output string problem);
+    bit [1:0] enable;
+    int unsigned idle_limit;
+
+    enable = model.enable;
+    idle_limit = model.idle_limit;
+    for (int attempt = 0; attempt <= int'(Tries); attempt++) begin
+      if (attempt > 0) begin
+        restart(reset_edge, enable, idle_limit);
+        redraws++;
+      end
+      build(which);
+      case_end = cut ? reset_edge + (drained() - reset_edge) / 2 : drained();
+      model.run_until(case_end);
+      if (model.free_orders.size() == 0) return 1;
+      free_orders += model.free_orders.size();
+      problem = $sformatf("%s at edge %0d", model.free_orders[0].what,
+                          model.free_orders[0].at - reset_edge);
+    end
+    return 0;
+  endfunction
+
+  // Gap between two frames of one line: 3 to 8 cycles is the line rate, with the 20 bytes of
+  // preamble and gap; a sparse case leaves time for the other line's copy to be played and judged
+  function int frame_gap();
+    return $urandom_range(gap_low, gap_high);
+  endfunction
+
+  function void sparse();
+    gap_low = 12;
+    gap_high = 30;
+  endfunction
+
+  // Copies of a datagram with B skew cycles behind A (negative: ahead), each line after its last frame
+  function void place_pair(tb_datagram datagram, int skew, bit keep_a, bit keep_b,
+                                     bit fcs_a, bit fcs_b, int unsigned dense_percent,
+                                     bit same_pattern = 1);
+    longint first_a;
+    longint first_b;
+
+    first_a = line_end(0) + longint'(frame_gap());
+    first_b = line_end(1) + longint'(frame_gap());
+    if (first_b - longint'(skew) > first_a) first_a = first_b - longint'(skew);
+    if (first_a + skew <= reset_edge) first_a = reset_edge + 1 - skew;
+    if (first_a < not_before) first_a = not_before;
+    if (first_a + skew < not_before) first_a = not_before - skew;
+    add_pair(datagram, keep_a ? first_a : -1, keep_b ? first_a + skew : -1, fcs_a, fcs_b,
+             dense_percent, same_pattern);
+  endfunction
+
+  // A copy on one line only
+  function void place_single(int unsigned line, tb_datagram datagram, bit fcs_error,
+                                       int unsigned dense_percent, int unsigned extra_gap = 0);
+    longint edges[$];
+
+    line_edges(line_end(line) + frame_gap() + extra_gap, datagram.beats, dense_percent, edges);
+    void'(add_copy(line, datagram, edges, fcs_error));
+  endfunction
+
+  function int unsigned short_beats();
+    return $urandom_range(5, 24);
+  endfunction
+
+  function int unsigned any_beats();
+    return ($urandom_range(9) == 0) ? $urandom_range(60, MaxBeats) : $urandom_range(5, 40);
+  endfunction
+
+
+  // Stimulus of each case
+  function void build(int which);
+    bit [31:0] number;
+
+    number = random32();
+    case (which)
+      // Identical lines, same edges; A leads from reset
+      CaseZeroSkewA: begin
+        for (int i = 0; i < 30; i++) begin
+          place_pair(new_datagram(0, number++, any_beats()), 0, 1, 1, 0, 0, 16);
+        end
+      end
+
+      // B takes the lead with one datagram that A loses, then the lines run at zero skew
+      CaseZeroSkewB: begin
+        place_pair(new_datagram(1, number++, short_beats()), -12, 0, 1, 0, 0, 16);
+        for (int i = 0; i < 30; i++) begin
+          place_pair(new_datagram(1, number++, any_beats()), 0, 1, 1, 0, 0, 16);
+        end
+      end
+
+      // The skew changes sign every few datagrams
+      CaseLeadChange: begin
+        int skew;
+
+        skew = $urandom_range(2, 30);
+        for (int i = 0; i < 60; i++) begin
+          if (i % $urandom_range(2, 5) == 0) skew = (skew > 0 ? -1 : 1) * $urandom_range(1, 30);
+          place_pair(new_datagram(2, number++, any_beats()), skew, 1, 1, 0, 0, 16);
+        end
+      end
+
+      // Each line loses datagrams that the other delivers
+      CaseLossOne: begin
+        int skew;
+
+        skew = $urandom_range(0, 20) - 10;
+        for (int i = 0; i < 80; i++) begin
+          bit keep_a;
+          bit keep_b;
+
+          keep_a = $urandom_range(4) != 0;
+          keep_b = !keep_a || $urandom_range(4) != 0;
+          if ($urandom_range(15) == 0) skew = $urandom_range(0, 40) - 20;
+          place_pair(new_datagram(3, number++, any_beats()), skew, keep_a, keep_b, 0, 0, 16);
+        end
+      end
+
+      // Numbers lost on both lines, run far enough for most of them to leave the window
+      CaseLossBoth: begin
+        int skew;
+
+        sparse();
+        skew = $urandom_range(0, 10);
+        missing_both = 0;
+        for (int i = 0; i < 200; i++) begin
+          bit keep_a;
+          bit keep_b;
+          tb_datagram datagram;
+
+          datagram = new_datagram(4, number++, short_beats());
+          keep_a = $urandom_range(5) != 0;
+          keep_b = $urandom_range(5) != 0;
+          if (i == 0) begin
+            keep_a = 1;
+            keep_b = 1;
+          end
+          if (!keep_a && !keep_b && i < 200 - int'(Window)) missing_both++;
+          if (!keep_a && !keep_b) continue;
+          place_pair(datagram, skew, keep_a, keep_b, 0, 0, 50);
+        end
+      end
+
+      // FCS error on the first copy while the other waits, after the other was dropped, and
+      // with the other far behind
+      CaseFcsTwin: begin
+        sparse();
+        for (int i = 0; i < 40; i++) begin
+          if (i == 20) begin
+            add_setting(drained(), SettingWaitClear, 0);
+            not_before = drained() + 5;
+          end
+          case (i % 4)
+            0: place_pair(new_datagram(5, number++, any_beats()), $urandom_range(1, 6), 1, 1, 1, 0, 16);
+            1: place_pair(new_datagram(5, number++, short_beats()), 0, 1, 1, 1, 1, 100);
+            2: place_pair(new_datagram(5, number++, short_beats()), 150, 1, 1, 1, 0, 16);
+            default: place_pair(new_datagram(5, number++, any_beats()), $urandom_range(0, 6), 1, 1, 0, 0, 16);
+          endcase
+        end
+      end
+
+      // Every copy of the leading line errored, at line rate
+      CaseErrorBurst: begin
+        place_pair(new_datagram(6, number++, short_beats()), 4, 1, 1, 0, 0, 16);
+        for (int i = 0; i < 60; i++) begin
+          place_pair(new_datagram(6, number++, $urandom_range(20, MaxBeats)), $urandom_range(1, 8),
+                     1, 1, 1, 0, 16, 0);
+        end
+      end
+
+      // Two channels numbered far apart, with loss on each line
+      CaseChannels: begin
+        bit [31:0] numbers[2];
+
+        sparse();
+        numbers = '{32'd1_000_000 + $urandom_range(999), 32'd2_000 + $urandom_range(99)};
+        for (int i = 0; i < 100; i++) begin
+          int unsigned channel;
+
+          channel = $urandom_range(1);
+          place_pair(new_datagram(channel, numbers[channel]++, short_beats()), $urandom_range(0, 12),
+                     $urandom_range(5) != 0, $urandom_range(5) != 0, 0, 0, 16);
+        end
+      end
+
+      // Numbers that wrap at 2^32, and a copy half the range away
+      CaseWrap: begin
+        sparse();
+        number = 32'hFFFF_FFF0 - $urandom_range(20);
+        for (int i = 0; i < 60; i++) begin
+          place_pair(new_datagram(15, number++, short_beats()), $urandom_range(0, 12),
+                     $urandom_range(5) != 0, $urandom_range(5) != 0, 0, 0, 16);
+          if (i == 40) place_single(1, new_datagram(15, number + 32'h8000_0000, short_beats()), 0, 16);
+        end
+      end
+
+      // Stale and duplicate copies on line B only
+      CaseStale: begin
+        sparse();
+        for (int i = 0; i < 100; i++) begin
+          place_pair(new_datagram(7, number++, short_beats()), $urandom_range(0, 8), 1, 1, 0, 0, 16);
+          if (i > 70 && i % 4 == 0) begin
+            place_single(1, new_datagram(7, number - Window - $urandom_range(0, 3), short_beats()), 0,
+                         16, 20);
+            place_single(1, new_datagram(7, number - $urandom_range(1, Window - 1), short_beats()), 0,
+                         16, 20);
+          end
+        end
+      end
+
+      // The source restarts its numbering: stale until firmware resyncs the channel
+      CaseResync: begin
+        sparse();
+        for (int i = 0; i < 20; i++) begin
+          place_pair(new_datagram(8, number++, short_beats()), $urandom_range(0, 8), 1, 1, 0, 0, 16);
+        end
+        number = number - 1000;
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(8, number++, short_beats()), $urandom_range(0, 8), 1, 1, 0, 0, 16);
+        end
+        add_setting(drained(), SettingResync, 32'h1 << 8);
+        place_single(0, new_datagram(9, random32(), short_beats()), 0, 16, 60);
+        place_single(1, new_datagram(9, random32(), short_beats()), 0, 16, 80);
+        number = 5;
+        for (int i = 0; i < 20; i++) begin
+          place_pair(new_datagram(8, number++, short_beats()), $urandom_range(0, 8), 1, 1, 0, 0, 16);
+        end
+      end
+
+      // B goes quiet past the idle limit and comes back, then both lines
+      CaseLineDown: begin
+        sparse();
+        for (int i = 0; i < 10; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+        for (int i = 0; i < 40; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 0, 0, 0, 16);
+        end
+        for (int i = 0; i < 10; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+        place_single(0, new_datagram(10, number++, short_beats()), 0, 16, 700);
+        place_single(1, new_datagram(10, number - 1, short_beats()), 0, 16, 700);
+        for (int i = 0; i < 10; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+      end
+
+      // A holds the stream with back-to-back frames while B brings what A lost
+      CaseOverflow: begin
+        longint edges[$];
+
+        for (int i = 0; i < 24; i++) begin
+          tb_datagram datagram;
+
+          datagram = new_datagram(11, number + 2 * i, 90);
+          line_edges(line_end(0) + 1, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          if (i % 2 == 0) begin
+            datagram = new_datagram(11, number + 2 * i + 1, $urandom_range(40, 90));
+            place_single(1, datagram, 0, 16, 0);
+          end
+        end
+      end
+
+      // Single-line traffic, the second line enabled in a quiet gap, then line B alone
+      CaseEnable: begin
+        sparse();
+        for (int i = 0; i < 15; i++) begin
+          place_pair(new_datagram(12, number++, any_beats()), $urandom_range(0, 8), 1, 1,
+                     $urandom_range(9) == 0, 0, 16);
+        end
+        add_setting(drained(), SettingEnable, 2'b11);
+        place_single(0, new_datagram(13, random32(), short_beats()), 0, 16, 60);
+        for (int i = 0; i < 20; i++) begin
+          place_pair(new_datagram(12, number++, any_beats()), $urandom_range(0, 20) - 10,
+                     $urandom_range(5) != 0, 1, 0, 0, 16);
+        end
+        add_setting(drained(), SettingEnable, 2'b10);
+        place_single(1, new_datagram(13, random32(), short_beats()), 0, 16, 60);
+        for (int i = 0; i < 15; i++) begin
+          place_pair(new_datagram(12, number++, any_beats()), $urandom_range(0, 8), 1, 1, 0,
+                     $urandom_range(9) == 0, 16);
+        end
+        add_setting(drained(), SettingEnable, 2'b00);
+        place_single(0, new_datagram(13, random32(), short_beats()), 0, 16, 60);
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(12, number++, any_beats()), 4, 1, 1, 0, 0, 16);
+        end
+        add_setting(drained(), SettingEnable, 2'b01);
+        place_single(1, new_datagram(13, random32(), short_beats()), 0, 16, 60);
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(12, number++, any_beats()), 4, 1, 1, 0, 0, 16);
+        end
+      end
+
+      // Frames on both lines at the first edge after reset
+      CaseFirstCycle: begin
+        sparse();
+        add_pair(new_datagram(14, number++, short_beats()), reset_edge + 1, reset_edge + 1, 0, 0, 16);
+        for (int i = 0; i < 10; i++) begin
+          place_pair(new_datagram(14, number++, short_beats()), $urandom_range(0, 6), 1, 1, 0, 0, 16);
+        end
+      end
+
+      // Single-line mode from reset: line A alone, with B traffic ignored
+      CaseSingle: begin
+        for (int i = 0; i < 40; i++) begin
+          place_pair(new_datagram($urandom_range(9) == 0 ? -1 : 0, number++, any_beats()),
+                     $urandom_range(0, 20) - 10, 1, 1'($urandom_range(1)), $urandom_range(7) == 0, 0,
+                     $urandom_range(100));
+        end
+      end
+
+      // Skew that drifts, loss, errors, channels, stale and duplicate copies
+      default: begin
+        int skew;
+        bit [31:0] numbers[4];
+
+        foreach (numbers[c]) numbers[c] = random32();
+        if ($urandom_range(1) == 0) sparse();
+        skew = $urandom_range(0, 60) - 30;
+        for (int i = 0; i < 80; i++) begin
+          int channel;
+          tb_datagram datagram;
+          bit keep_a;
+          bit keep_b;
+
+          channel = $urandom_range(3);
+          if ($urandom_range(7) == 0) skew += $urandom_range(0, 40) - 20;
+          if (skew > 60 || skew < -60) skew = 0;
+          keep_a = $urandom_range(9) != 0;
+          keep_b = $urandom_range(9) != 0;
+          datagram = new_datagram($urandom_range(19) == 0 ? -1 : channel, numbers[channel]++,
+                                  any_beats());
+          place_pair(datagram, skew, keep_a, keep_b, $urandom_range(15) == 0, $urandom_range(15) == 0,
+                     $urandom_range(100), 1'($urandom_range(1)));
+          if ($urandom_range(19) == 0) begin
+            place_single($urandom_range(1), new_datagram(channel, numbers[channel] -
+                                                         $urandom_range(1, 80), short_beats()), 0, 16);
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  // What each directed case must have reached
+  function bit check_intent(string name, int which);
+    longint a[MERGE_COUNTERS];
+    longint b[MERGE_COUNTERS];
+    bit reached;
+
+    a = model.counters[0];
+    b = model.counters[1];
+    case (which)
+      CaseZeroSkewA: reached = model.lead == 0 && b[MERGE_DUPLICATES] > 20 && model.lead_moves == 0;
+      CaseZeroSkewB: reached = model.lead == 1 && a[MERGE_DUPLICATES] > 20;
+      CaseLeadChange: reached = model.lead_moves >= 5 && a[MERGE_CUTS] + b[MERGE_CUTS] > 0;
+      CaseLossOne: reached = sum_lost() == 0 && a[MERGE_DELAYED] + b[MERGE_DELAYED] > 0;
+      CaseLossBoth: reached = sum_lost() == missing_both && missing_both > 0;
+      CaseFcsTwin: reached = b[MERGE_DELAYED] > 0 && unaccepted() > 0;
+      CaseErrorBurst: reached = a[MERGE_OVERFLOWS] + b[MERGE_OVERFLOWS] == 0 && sum_lost() == 0;
+      CaseChannels: reached = model.seeded[0] && model.seeded[1];
+      CaseWrap: reached = model.newest[15] < 100 && b[MERGE_STALES] > 0;
+      CaseStale: reached = b[MERGE_STALES] > 0 && b[MERGE_DUPLICATES] > 0;
+      CaseResync: reached = a[MERGE_STALES] + b[MERGE_STALES] > 0 && model.newest[8] == 24;
+      CaseLineDown: reached = model.down_events[1].size() >= 2 && model.down_events[0].size() >= 1;
+      CaseOverflow: reached = b[MERGE_OVERFLOWS] > 0;
+      CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
+      default: reached = 1;
+    endcase
+    if (!reached) begin
+      $display("[tb_arbiter] %s: A %0p, B %0p, lost %0d, lead %0d, %0d lead moves", name, a, b,
+               sum_lost(), model.lead, model.lead_moves);
+    end
+    return reached;
+  endfunction
+
+  // Hand-worked cases of the model alone
+  function void check_model();
+    kw_merge m;
+    kw_merge_frame f[$];
+    int errors;
+
+    errors = 0;
+    $display("[tb_arbiter] model: hand-worked cases");
+
+    // Zero skew, A leading: B's copy waits and is dropped as received when A's copy has ended
+    // (A's last merged beat 15, so edge 17, where a play could also start)
+    m = hand_model(64);
+    f = '{hand(m, 0, 10, 6, 1, 0), hand(m, 1, 10, 6, 1, 0), hand(m, 0, 30, 6, 2, 0), hand(m, 1, 30, 6, 2, 0)};
+    m.run_until(100);
+    errors += differs("A's copy new", f[0].verdict, MERGE_NEW);
+    errors += differs("B's copy never played", f[1].merged[0], -1);
+    errors += differs("B's copy dropped as received", f[1].received_drop, 1);
+    errors += differs("B's copy dropped at", f[1].verdict_edge, 17);
+    errors += differs("B's copy duplicate", f[1].verdict, MERGE_DUPLICATE);
+    errors += differs("second B copy dropped", f[3].received_drop, 1);
+    errors += differs("DUPLICATE of B", m.counters[1][MERGE_DUPLICATES], 2);
+    errors += differs("merged beats", m.beats.size(), 12);
+    errors += differs("lead", m.lead, 0);
+
+    // B three ahead: A preempts at B's sequence beat, B's copy is dropped as received at 20, and
+    // A's sequence beat at B's last beat plus 1 keeps the lead on A
+    m = hand_model(64);
+    f = '{hand(m, 1, 10, 6, 1, 0), hand(m, 0, 13, 6, 1, 0), hand(m, 1, 30, 6, 2, 0), hand(m, 0, 33, 6, 2, 0)};
+    m.run_until(100);
+    errors += differs("B's copy cut once", f[0].cuts, 1);
+    errors += differs("B's copy dropped as received", f[0].received_drop, 1);
+    errors += differs("B's copy dropped at", f[0].verdict_edge, 20);
+    errors += differs("A's copy new", f[1].verdict, MERGE_NEW);
+    errors += differs("second B copy passes", f[2].wait_of(0), 0);
+    errors += differs("second A copy preempts", f[3].wait_of(0), 0);
+    errors += differs("lead", m.lead, 0);
+    errors += differs("CUT of B", m.counters[1][MERGE_CUTS], 2);
+
+    // B four ahead: no preemption after B's verdict, the lead moves to B at 17, two edges after
+    // B's last beat, so A's copy plays at 17 and is cut at its verdict
+    m = hand_model(64);
+    f = '{hand(m, 1, 10, 6, 1, 0), hand(m, 0, 14, 6, 1, 0)};
+    m.run_until(16);
+    errors += differs("lead at 16", m.lead, 0);
+    m.run_until(100);
+    errors += differs("lead", m.lead, 1);
+    errors += differs("A's copy played", f[1].merged[0], 17);
+    errors += differs("A's copy cut at its verdict", f[1].merged[3], 20);
+    errors += differs("A's copy duplicate", f[1].verdict, MERGE_DUPLICATE);
+    errors += differs("CUT of A", m.counters[0][MERGE_CUTS], 0);
+
+    // Window of 8: loss, jumps, stale, duplicate
+    m = hand_model(8);
+    f.delete();
+    foreach (hand_numbers[i]) f.push_back(hand(m, 0, 10 + 10 * i, 5, hand_numbers[i], 0));
+    m.run_until(300);
+    // 4 leaves at 12, 13 to 22 never enter at 30, 23 to 29 leave at 100 with 31 to 91
+    errors += differs("lost", m.lost[0], 1 + 10 + 7 + 62);
+    errors += differs("92 stale", f[13].verdict, MERGE_STALE);
+    errors += differs("93 new", f[14].verdict, MERGE_NEW);
+    errors += differs("93 again duplicate", f[15].verdict, MERGE_DUPLICATE);
+
+    // Wrap: 1 after 0xFFFFFFFE is new, 0xFFFFFFFF is inside, half the range away is stale
+    m = hand_model(8);
+    f = '{hand(m, 0, 10, 5, 32'hFFFF_FFFE, 0), hand(m, 0, 20, 5, 1, 0), hand(m, 0, 30, 5, 32'hFFFF_FFFF, 0),
+          hand(m, 0, 40, 5, 32'h8000_0001, 0), hand(m, 0, 50, 5, 9, 0)};
+    m.run_until(100);
+    errors += differs("1 new", f[1].verdict, MERGE_NEW);
+    errors += differs("0xFFFFFFFF new", f[2].verdict, MERGE_NEW);
+    errors += differs("half range stale", f[3].verdict, MERGE_STALE);
+    errors += differs("0 lost when 9 arrives", m.lost[0], 1);
+
+    // FCS error on A's copy while B's waits; then both errored, B's flag two edges before play
+    m = hand_model(64);
+    f = '{hand(m, 0, 10, 6, 7, 1), hand(m, 1, 12, 6, 7, 0), hand(m, 0, 40, 6, 8, 1), hand(m, 1, 42, 4, 8, 1)};
+    m.run_until(100);
+    errors += differs("B's copy new after A's error", f[1].verdict, MERGE_NEW);
+    errors += differs("B's wait", f[1].wait_of(0), 5);
+    errors += differs("longest wait", m.longest_wait, 5);
+    errors += differs("errored waiting copy dropped", f[3].state, MERGE_DROPPED);
+    errors += differs("DELAYED of B", m.counters[1][MERGE_DELAYED], 1);
+    errors += differs("lead", m.lead, 0);
+
+    // A play due at the first beat of the leading line is preempted before its first beat, is not
+    // counted as cut and starts again after the new frame
+    m = hand_model(64);
+    f = '{hand(m, 0, 10, 5, 1, 0), hand(m, 1, 11, 5, 2, 0), hand(m, 0, 16, 5, 3, 0)};
+    m.run_until(100);
+    errors += differs("new frame preempts", f[2].merged[0], 16);
+    errors += differs("play after it", f[1].merged[0], 22);
+    errors += differs("CUT of B", m.counters[1][MERGE_CUTS], 0);
+
+    // The same play against a first beat of its own line: the play goes first
+    m = hand_model(64);
+    f = '{hand(m, 0, 10, 5, 1, 0), hand(m, 1, 11, 5, 2, 0), hand(m, 1, 16, 5, 3, 0)};
+    m.run_until(100);
+    errors += differs("play at its edge", f[1].merged[0], 16);
+    errors += differs("new frame accepted", f[2].verdict, MERGE_NEW);
+    errors += differs("new frame played after it", f[2].merged[0], 22);
+
+    // A frame of A waits behind B's judged holder; the next frame of A meets a free stream but
+    // waits behind it, so the frames of A enter in arrival order
+    m = hand_model(64);
+    f = '{hand(m, 1, 10, 10, 1, 0), hand(m, 0, 14, 3, 2, 0), hand(m, 0, 20, 5, 3, 0)};
+    m.run_until(100);
+    errors += differs("first A frame played", f[1].merged[0], 21);
+    errors += differs("second A frame played after it", f[2].merged[0], 25);
+    errors += differs("second A frame new", f[2].verdict, MERGE_NEW);
+    errors += differs("DELAYED of A", m.counters[0][MERGE_DELAYED], 2);
+
+    // Line B alone enabled while a single-line frame of A holds the stream: B's frame is dual,
+    // waits behind it, and is judged when played
+    m = new(64);
+    m.set_enable(1, 2'b01);
+    m.set_enable(12, 2'b10);
+    f = '{hand(m, 0, 10, 10, 1, 0), hand(m, 1, 14, 6, 5, 0)};
+    m.run_until(100);
+    errors += differs("A's frame single-line", f[0].dual, 0);
+    errors += differs("B's frame dual-line", f[1].dual, 1);
+    errors += differs("B's frame played", f[1].merged[0], 21);
+    errors += differs("B's frame new", f[1].verdict, MERGE_NEW);
+    errors += differs("DELAYED of B", m.counters[1][MERGE_DELAYED], 1);
+
+    // Overlong copy judged new ends after 96 beats with its mark cleared, so its twin is new
+    m = hand_model(64);
+    f = '{hand(m, 0, 10, 100, 5, 0), hand(m, 1, 12, 6, 5, 0)};
+    m.run_until(300);
+    errors += differs("overlong copy new", f[0].verdict, MERGE_NEW);
+    errors += differs("last merged beat", f[0].end_merged, 105);
+    errors += differs("OVERFLOW of A", m.counters[0][MERGE_OVERFLOWS], 1);
+    errors += differs("twin played new", f[1].verdict, MERGE_NEW);
+    errors += differs("twin played at", f[1].merged[0], 107);
+
+    if (errors != 0) $fatal(1, "model: %0d hand-worked results differ", errors);
+    $display("[tb_arbiter] model: hand-worked cases agree");
+  endfunction
+
+  bit [31:0] hand_numbers[16] = '{1, 2, 3, 5, 6, 7, 8, 9, 10, 11, 12, 30, 100, 92, 93, 93};
+
+  function kw_merge hand_model(int unsigned window);
+    kw_merge m;
+
+    m = new(window);
+    m.set_enable(1, 2'b11);
+    return m;
+  endfunction
+
+  // Frame of a hand-worked case on channel 0, beats back to back, sequence beat 3 (2 if short)
+  function kw_merge_frame hand(kw_merge m, int unsigned line, longint first, int unsigned beats,
+                               bit [31:0] number, bit fcs_error);
+    longint edges[$];
+
+    for (int unsigned k = 0; k < beats; k++) edges.push_back(first + k);
+    return m.add_frame(line, edges, 0, beats > 5 ? 3 : 2, number, fcs_error);
+  endfunction
+
+  function int differs(string what, longint seen, longint expected);
+    if (seen == expected) return 0;
+    $display("[tb_arbiter] model: %s is %0d, worked out as %0d", what, seen, expected);
+    return 1;
+  endfunction
+endclass

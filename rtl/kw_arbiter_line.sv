@@ -1,0 +1,656 @@
+// Line buffer, frame ring and player of the arbiter
+
+module kw_arbiter_line
+  import kw_pkg::*;
+#(
+    parameter kw_cfg_t CFG = KW_CFG,
+    parameter type gcfg_t = logic,
+    parameter type beat_t = logic,
+    parameter type beat_end_t = logic,
+    parameter type frame_t = logic,
+    localparam int unsigned NumberWidth = 32,
+    localparam int unsigned StampWidth = 32,
+    localparam int unsigned ChannelWidth = kw_idx_w(CFG.filters),
+    localparam int unsigned IndexWidth = 7,
+    localparam int unsigned Frames = CFG.line_buffer_frames
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Line outputs of kw_ingress
+    input gcfg_t     gcfg_i,
+    input beat_t     beat_i,
+    input beat_end_t beat_end_i,
+    input frame_t    frame_i,
+
+    // Settings
+    input logic                  enable_i,
+    input logic [           7:0] sequence_offset_i,
+    input logic                  sequence_wide_i,
+    input logic                  sequence_big_endian_i,
+    input logic [          31:0] idle_limit_i,
+    input logic [StampWidth-1:0] stamp_i,
+
+    // Merge decisions for the first beat at the port in this cycle
+    input  logic dual_i,
+    input  logic take_i,
+    output logic space_ok_o,
+    output logic overflow_o,
+
+    // Sequence beat and frame end at the port, of frames taken under the two-line rules
+    output logic                   port_sequence_o,
+    output logic                   port_early_o,
+    output logic [NumberWidth-1:0] port_number_o,
+    output logic                   port_end_o,
+    output logic                   port_end_good_o,
+
+    // Frame of this line in the merged stream
+    input logic preempt_i,
+    input logic judged_i,
+    input logic judged_bad_i,
+    input logic play_start_i,
+
+    // Waiting copies with a number, and those already received
+    output logic [Frames-1:0]                   received_check_o,
+    output logic [Frames-1:0][ChannelWidth-1:0] received_channel_o,
+    output logic [Frames-1:0][ NumberWidth-1:0] received_number_o,
+    input  logic [Frames-1:0]                   received_drop_i,
+
+    // Oldest waiting frame
+    output logic                  wait_valid_o,
+    output logic [StampWidth-1:0] wait_stamp_o,
+
+    // Played beat from the buffer, with what the merge needs of its frame
+    output beat_t                          play_beat_o,
+    output beat_end_t                      play_end_o,
+    output gcfg_t                          play_gcfg_o,
+    output logic                           play_sequence_o,
+    output logic      [   NumberWidth-1:0] play_number_o,
+    output logic      [    StampWidth-1:0] play_sequence_stamp_o,
+    output logic      [TimestampWidth-1:0] play_timestamp_o,
+    output logic                           play_errored_o,
+    output logic                           play_cut_o,
+    output logic                           play_drop_o,
+
+    // Status and events
+    output logic ingress_taken_o,
+    output logic down_o,
+    output logic down_event_o
+);
+
+  localparam int unsigned Depth = CFG.line_buffer_beats;
+  localparam int unsigned AddressWidth = kw_idx_w(Depth);
+  localparam int unsigned EntryWidth = kw_idx_w(Frames);
+  localparam int unsigned RingWidth = EntryWidth + 1;
+  localparam int unsigned FillWidth = AddressWidth + 1;
+  localparam int unsigned LongestFrame = 96;
+  localparam int unsigned FrameBeats = (LongestFrame < Depth) ? LongestFrame : Depth;
+
+  typedef logic [AddressWidth-1:0] address_t;
+  typedef logic [FillWidth-1:0] fill_t;
+  typedef logic [RingWidth-1:0] ring_t;
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // Beat as kept in the buffer
+  typedef struct packed {
+    logic [DataWidth-1:0]    data;
+    logic                    last;
+    logic                    start;
+    logic [3:0]              start_position;
+    logic                    verdict;
+    logic [ChannelWidth-1:0] channel;
+    logic                    finish;
+    logic [4:0]              finish_position;
+  } stored_beat_t;
+
+  // Framing fields of a frame, as kw_msgsplit and kw_extract read them
+  typedef struct packed {
+    logic [7:0]  header_length;
+    logic [3:0]  length_offset;
+    logic        length_wide;
+    logic        length_big_endian;
+    logic [15:0] length_adjust;
+    logic [3:0]  type_offset;
+  } framing_t;
+
+  if (Frames != (1 << EntryWidth) || Depth != (1 << AddressWidth)) begin : g_size_check
+    $fatal(1, "kw_arbiter_line: buffer sizes %0d and %0d must be powers of two", Depth, Frames);
+  end
+
+  logic port_first;
+  logic port_last;
+
+  assign port_first = beat_i.valid && beat_i.first;
+  assign port_last  = beat_i.valid && beat_i.last;
+
+  // Sequence number at the port
+  logic                   sequence_beat;
+  logic                   sequence_early;
+  logic                   sequence_passed;
+  logic [NumberWidth-1:0] sequence_number;
+
+  kw_arbiter_sequence u_sequence (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_i         (beat_i.valid),
+      .first_i         (beat_i.first),
+      .data_i          (beat_i.data),
+      .start_i         (beat_i.start),
+      .start_position_i(beat_i.start_position),
+      .offset_i        (sequence_offset_i),
+      .wide_i          (sequence_wide_i),
+      .big_endian_i    (sequence_big_endian_i),
+      .number_o        (sequence_number),
+      .sequence_o      (sequence_beat),
+      .early_o         (sequence_early),
+      .passed_o        (sequence_passed)
+  );
+
+  // Frame ring entries
+  logic     [    Frames-1:0]                     held_q;
+  logic     [    Frames-1:0]                     stream_q;
+  logic     [    Frames-1:0]                     errored_q;
+  logic     [    Frames-1:0]                     numbered_q;
+  logic     [    Frames-1:0]                     overlong_q;
+  logic     [    Frames-1:0]                     unnumbered_q;
+  fill_t    [    Frames-1:0]                     start_q;
+  index_t   [    Frames-1:0]                     written_q;
+  index_t   [    Frames-1:0]                     sequence_index_q;
+  logic     [    Frames-1:0][   NumberWidth-1:0] number_q;
+  logic     [    Frames-1:0][  ChannelWidth-1:0] channel_q;
+  logic     [    Frames-1:0][    StampWidth-1:0] first_stamp_q;
+  logic     [    Frames-1:0][    StampWidth-1:0] sequence_stamp_q;
+  logic     [    Frames-1:0][TimestampWidth-1:0] timestamp_q;
+  framing_t [    Frames-1:0]                     framing_q;
+
+  ring_t                                         head_q;
+  ring_t                                         tail_q;
+  fill_t                                         write_pointer_q;
+
+  // Frame at the port
+  logic                                          port_taken_q;
+  logic                                          port_dual_q;
+  logic                                          port_entry_valid_q;
+  logic     [EntryWidth-1:0]                     port_entry_q;
+  index_t                                        port_index_q;
+  logic                                          sample_frame_q;
+  logic                                          end_dual_q;
+  logic     [EntryWidth-1:0]                     end_entry_q;
+  logic                                          end_entry_valid_q;
+
+  logic                                          port_taken;
+  logic                                          port_dual;
+  logic                                          allocate;
+  logic     [EntryWidth-1:0]                     tail_entry;
+
+  assign port_taken = port_first ? enable_i : port_taken_q;
+  assign port_dual  = port_first ? enable_i && dual_i : port_dual_q;
+  assign allocate   = port_first && !port_last && enable_i && dual_i && space_ok_o;
+  assign tail_entry = tail_q[EntryWidth-1:0];
+
+  // Write the beats of a frame taken under the two-line rules
+  logic                  port_entry_valid;
+  logic [EntryWidth-1:0] port_entry;
+  logic                  write;
+  logic                  overlong;
+
+  assign port_entry_valid = allocate || (!port_first && port_entry_valid_q &&
+                                         held_q[port_entry_q] && !overlong_q[port_entry_q]);
+  assign port_entry = allocate ? tail_entry : port_entry_q;
+  assign write = beat_i.valid && port_entry_valid &&
+      (allocate || written_q[port_entry] < index_t'(FrameBeats));
+  assign overlong = beat_i.valid && !port_first && port_entry_valid_q &&
+      held_q[port_entry_q] && !overlong_q[port_entry_q] &&
+      written_q[port_entry_q] == index_t'(FrameBeats);
+
+  stored_beat_t write_beat;
+
+  assign write_beat.data = beat_i.data;
+  assign write_beat.last = beat_i.last;
+  assign write_beat.start = beat_i.start;
+  assign write_beat.start_position = beat_i.start_position;
+  assign write_beat.verdict = beat_i.verdict;
+  assign write_beat.channel = beat_i.channel;
+  assign write_beat.finish = beat_end_i.finish;
+  assign write_beat.finish_position = beat_end_i.finish_position;
+
+  // Frame events at the port
+  logic port_no_number;
+  logic port_no_channel;
+  logic port_error;
+
+  assign port_no_number = port_last && !sequence_passed && !sequence_beat;
+  assign port_no_channel = sequence_beat && !beat_i.verdict;
+  assign port_error = frame_i.finish && frame_i.fcs_error && end_entry_valid_q;
+
+  // Player state
+  logic                          play_q;
+  logic         [EntryWidth-1:0] play_entry_q;
+  index_t                        play_count_q;
+  address_t                      read_address_q;
+  logic                          out_valid_q;
+  index_t                        out_index_q;
+  stored_beat_t                  read_beat;
+
+  // Pick the oldest waiting frame, in ring order from the head. A frame whose FCS error or lack
+  // of a channel shows in this cycle is dropped at the next edge, so it is passed over.
+  logic                          wait_valid;
+  logic         [EntryWidth-1:0] wait_entry;
+
+  always_comb begin
+    wait_valid = 1'b0;
+    wait_entry = '0;
+    for (int k = Frames - 1; k >= 0; k--) begin
+      logic [EntryWidth-1:0] entry;
+      entry = head_q[EntryWidth-1:0] + EntryWidth'(k);
+      if (held_q[entry] && !stream_q[entry] && !(port_error && end_entry_q == entry) &&
+          !received_drop_i[entry] &&
+          !(port_entry_valid_q && port_entry_q == entry && (port_no_number || port_no_channel)))
+      begin
+        wait_valid = 1'b1;
+        wait_entry = entry;
+      end
+    end
+  end
+
+  assign wait_valid_o = wait_valid;
+  assign wait_stamp_o = first_stamp_q[wait_entry];
+
+  // Read the next beat of the played frame once it is written
+  logic     read;
+  address_t read_address;
+  logic     play_last_out;
+  logic     play_end;
+  logic     play_drop;
+
+  // A played frame found to have no channel leaves the stream at once
+  assign play_drop = play_q && port_entry_valid_q && port_entry_q == play_entry_q &&
+      (port_no_number || port_no_channel);
+
+  assign read = play_start_i || (play_q && !preempt_i && !play_end &&
+                                 play_count_q < written_q[play_entry_q]);
+  assign read_address = play_start_i ? start_q[wait_entry][AddressWidth-1:0] : read_address_q;
+  assign play_last_out = out_valid_q && (read_beat.last ||
+                                         (overlong_q[play_entry_q] &&
+                                          out_index_q == index_t'(FrameBeats - 1)));
+  assign play_end = play_last_out || (judged_i && judged_bad_i) || play_drop;
+
+  kw_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH($bits(stored_beat_t))
+  ) u_buffer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_enable_i  (read),
+      .read_address_i (read_address),
+      .read_data_o    (read_beat),
+      .write_enable_i (write),
+      .write_address_i(write_pointer_q[AddressWidth-1:0]),
+      .write_data_i   (write_beat)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      play_q         <= 1'b0;
+      play_entry_q   <= '0;
+      play_count_q   <= '0;
+      read_address_q <= '0;
+      out_valid_q    <= 1'b0;
+      out_index_q    <= '0;
+    end else begin
+      out_valid_q <= read && !preempt_i && !play_end;
+      if (read) begin
+        out_index_q    <= play_start_i ? '0 : play_count_q;
+        read_address_q <= read_address + 1'b1;
+        play_count_q   <= play_start_i ? index_t'(1) : play_count_q + 1'b1;
+      end
+      if (play_start_i) begin
+        play_q       <= 1'b1;
+        play_entry_q <= wait_entry;
+      end else if (preempt_i || (play_q && play_end)) begin
+        play_q <= 1'b0;
+      end
+    end
+  end
+
+  // Played beat and its frame
+  assign play_beat_o.valid = out_valid_q && play_q;
+  assign play_beat_o.data = read_beat.data;
+  assign play_beat_o.first = out_index_q == '0;
+  assign play_beat_o.last = read_beat.last;
+  assign play_beat_o.start = out_valid_q && play_q && read_beat.start;
+  assign play_beat_o.start_position = read_beat.start_position;
+  assign play_beat_o.verdict = read_beat.verdict;
+  assign play_beat_o.channel = read_beat.channel;
+  assign play_beat_o.tag = '0;
+  assign play_end_o.finish = out_valid_q && play_q && read_beat.finish;
+  assign play_end_o.finish_position = read_beat.finish_position;
+
+  always_comb begin
+    play_gcfg_o                   = gcfg_i;
+    play_gcfg_o.header_length     = framing_q[play_entry_q].header_length;
+    play_gcfg_o.length_offset     = framing_q[play_entry_q].length_offset;
+    play_gcfg_o.length_wide       = framing_q[play_entry_q].length_wide;
+    play_gcfg_o.length_big_endian = framing_q[play_entry_q].length_big_endian;
+    play_gcfg_o.length_adjust     = framing_q[play_entry_q].length_adjust;
+    play_gcfg_o.type_offset       = framing_q[play_entry_q].type_offset;
+  end
+
+  assign play_sequence_o = out_valid_q && play_q && numbered_q[play_entry_q] &&
+      out_index_q == sequence_index_q[play_entry_q];
+  assign play_number_o = number_q[play_entry_q];
+  assign play_sequence_stamp_o = sequence_stamp_q[play_entry_q];
+  assign play_timestamp_o = timestamp_q[play_entry_q];
+  assign play_errored_o = errored_q[play_entry_q];
+  assign play_cut_o = play_last_out && !read_beat.last;
+  assign play_drop_o = play_drop;
+
+  // Waiting copies with a channel and number. A copy whose FCS error shows in this cycle goes
+  // without a count at the next edge.
+  for (genvar k = 0; k < Frames; k++) begin : g_received
+    assign received_check_o[k] = held_q[k] && !stream_q[k] && numbered_q[k] && !errored_q[k] &&
+        !(port_error && end_entry_q == EntryWidth'(k));
+  end
+
+  assign received_channel_o = channel_q;
+  assign received_number_o  = number_q;
+
+  // Frames dropped for want of room, and two-line frames at their first beat past the longest
+  // size. A frame counts there whether it waits, plays or passes through, even when it has already
+  // left the buffer after its verdict.
+  logic port_measured_q;
+  logic port_overlong;
+
+  assign port_overlong = beat_i.valid && !port_first && port_measured_q &&
+      port_index_q == index_t'(FrameBeats) && !port_no_channel;
+  assign overflow_o = (port_first && !port_last && enable_i && dual_i && !space_ok_o) ||
+      port_overlong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_measured_q <= 1'b0;
+    end else if (beat_i.valid) begin
+      if (port_first) port_measured_q <= !port_last && enable_i && dual_i && space_ok_o;
+      else port_measured_q <= port_measured_q && !beat_i.last && !port_overlong && !port_no_channel;
+    end
+  end
+
+  // Frame events at the port
+
+  assign port_sequence_o = sequence_beat && beat_i.verdict && port_dual;
+  assign port_early_o = sequence_early;
+  assign port_number_o = sequence_number;
+  assign port_end_o = frame_i.finish && end_dual_q;
+  assign port_end_good_o = !frame_i.fcs_error;
+
+  // Release of entries
+  logic [Frames-1:0] release_entry;
+
+  for (genvar k = 0; k < Frames; k++) begin : g_release
+    logic port_frame;
+    logic end_frame;
+    logic played;
+    logic waiting;
+    logic passing;
+    logic unnumbered;
+
+    assign port_frame = port_entry_valid_q && port_entry_q == EntryWidth'(k);
+    assign end_frame = end_entry_valid_q && end_entry_q == EntryWidth'(k);
+    assign played = play_q && play_entry_q == EntryWidth'(k);
+    assign waiting = held_q[k] && !stream_q[k];
+    assign passing = held_q[k] && stream_q[k] && !played;
+    assign unnumbered = unnumbered_q[k] || (port_frame && (port_no_number || port_no_channel));
+
+    always_comb begin
+      release_entry[k] = 1'b0;
+      // A frame preempted in the cycle of its last beat at the port stays held to be played
+      if (passing && !preempt_i && (judged_i || (port_frame && port_last))) release_entry[k] = 1'b1;
+      if (passing && preempt_i && (unnumbered || overlong_q[k])) release_entry[k] = 1'b1;
+      if (played && play_end && !preempt_i) release_entry[k] = 1'b1;
+      if (played && preempt_i && overlong_q[k]) release_entry[k] = 1'b1;
+      if (waiting && port_frame && (port_no_number || port_no_channel)) release_entry[k] = 1'b1;
+      if (waiting && end_frame && port_error) release_entry[k] = 1'b1;
+      if (waiting && port_frame && overlong) release_entry[k] = 1'b1;
+      if (waiting && !enable_i) release_entry[k] = 1'b1;
+      if (waiting && received_drop_i[k]) release_entry[k] = 1'b1;
+    end
+  end
+
+  // Update the entries
+  for (genvar k = 0; k < Frames; k++) begin : g_entry
+    logic allocated;
+    logic port_frame;
+
+    assign allocated  = allocate && tail_entry == EntryWidth'(k);
+    assign port_frame = port_entry_valid && port_entry == EntryWidth'(k);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[k]           <= 1'b0;
+        stream_q[k]         <= 1'b0;
+        errored_q[k]        <= 1'b0;
+        numbered_q[k]       <= 1'b0;
+        overlong_q[k]       <= 1'b0;
+        unnumbered_q[k]     <= 1'b0;
+        start_q[k]          <= '0;
+        written_q[k]        <= '0;
+        sequence_index_q[k] <= '0;
+        number_q[k]         <= '0;
+        channel_q[k]        <= '0;
+        first_stamp_q[k]    <= '0;
+        sequence_stamp_q[k] <= '0;
+      end else if (allocated) begin
+        held_q[k]        <= 1'b1;
+        stream_q[k]      <= take_i;
+        errored_q[k]     <= 1'b0;
+        numbered_q[k]    <= 1'b0;
+        overlong_q[k]    <= 1'b0;
+        unnumbered_q[k]  <= 1'b0;
+        start_q[k]       <= write_pointer_q;
+        written_q[k]     <= index_t'(1);
+        first_stamp_q[k] <= stamp_i;
+      end else begin
+        if (release_entry[k]) held_q[k] <= 1'b0;
+        if (preempt_i) stream_q[k] <= 1'b0;
+        if (play_start_i && wait_entry == EntryWidth'(k)) stream_q[k] <= 1'b1;
+        if (port_frame && write) written_q[k] <= written_q[k] + 1'b1;
+        if (port_frame && overlong) overlong_q[k] <= 1'b1;
+        if (port_frame && (port_no_number || port_no_channel)) unnumbered_q[k] <= 1'b1;
+        if (end_entry_valid_q && end_entry_q == EntryWidth'(k) && port_error) begin
+          errored_q[k] <= 1'b1;
+        end
+        if (port_frame && sequence_beat && beat_i.verdict) begin
+          numbered_q[k]       <= 1'b1;
+          sequence_index_q[k] <= port_index_q;
+          number_q[k]         <= sequence_number;
+          channel_q[k]        <= beat_i.channel;
+          sequence_stamp_q[k] <= stamp_i;
+        end
+      end
+    end
+
+    // Frame fields that kw_ingress registers with the first beat
+    always_ff @(posedge clk) begin
+      if (sample_frame_q && port_entry_valid_q && port_entry_q == EntryWidth'(k)) begin
+        timestamp_q[k]                 <= frame_i.timestamp;
+        framing_q[k].header_length     <= gcfg_i.header_length;
+        framing_q[k].length_offset     <= gcfg_i.length_offset;
+        framing_q[k].length_wide       <= gcfg_i.length_wide;
+        framing_q[k].length_big_endian <= gcfg_i.length_big_endian;
+        framing_q[k].length_adjust     <= gcfg_i.length_adjust;
+        framing_q[k].type_offset       <= gcfg_i.type_offset;
+      end
+    end
+  end
+
+  // Track the frame at the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_taken_q       <= 1'b0;
+      port_dual_q        <= 1'b0;
+      port_entry_valid_q <= 1'b0;
+      port_entry_q       <= '0;
+      port_index_q       <= '0;
+      sample_frame_q     <= 1'b0;
+      end_dual_q         <= 1'b0;
+      end_entry_q        <= '0;
+      end_entry_valid_q  <= 1'b0;
+    end else begin
+      sample_frame_q <= allocate;
+      if (beat_i.valid) begin
+        port_taken_q <= port_taken && !beat_i.last;
+        port_dual_q <= port_dual && !beat_i.last;
+        port_entry_valid_q <= port_entry_valid && !beat_i.last && !release_entry[port_entry];
+        port_entry_q <= port_entry;
+        port_index_q       <= port_first ? index_t'(1) :
+            (port_index_q == '1 ? port_index_q : port_index_q + 1'b1);
+      end else if (port_entry_valid_q && release_entry[port_entry_q]) begin
+        port_entry_valid_q <= 1'b0;
+      end
+      end_dual_q        <= port_last && port_dual;
+      end_entry_valid_q <= port_last && port_entry_valid && !release_entry[port_entry];
+      if (port_last) end_entry_q <= port_entry;
+    end
+  end
+
+  // Advance the ring pointers
+  logic  [Frames-1:0] held_next;
+  ring_t              tail_next;
+  ring_t              head_next;
+  fill_t              write_pointer_next;
+
+  assign tail_next = tail_q + ring_t'(allocate);
+  assign write_pointer_next = write_pointer_q + fill_t'(write);
+
+  always_comb begin
+    held_next = held_q & ~release_entry;
+    if (allocate) held_next[tail_entry] = 1'b1;
+  end
+
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    head_next = tail_next;
+    for (int k = 0; k < Frames; k++) begin
+      ring_t position;
+      position = head_q + ring_t'(k);
+      if (!found && position != tail_next && held_next[position[EntryWidth-1:0]]) begin
+        found     = 1'b1;
+        head_next = position;
+      end
+    end
+  end
+
+  // Room for one more frame of the longest size, as the ring stands now
+  fill_t head_start;
+  fill_t used_beats;
+  ring_t used_frames;
+
+  assign head_start  = head_q == tail_q ? write_pointer_q : start_q[head_q[EntryWidth-1:0]];
+  assign used_beats  = write_pointer_q - head_start;
+  assign used_frames = tail_q - head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q          <= '0;
+      tail_q          <= '0;
+      write_pointer_q <= '0;
+      space_ok_o      <= 1'b1;
+    end else begin
+      head_q <= head_next;
+      tail_q <= tail_next;
+      write_pointer_q <= write_pointer_next;
+      space_ok_o <= fill_t'(Depth) - used_beats >= fill_t'(FrameBeats) &&
+          used_frames < ring_t'(Frames);
+    end
+  end
+
+  // Count the frame end for kw_ingress counters when the frame was taken. The arbiter registers
+  // this once more, so it lines up with kw_ingress count_o two cycles after the last beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ingress_taken_o <= 1'b0;
+    else ingress_taken_o <= port_last && port_taken;
+  end
+
+  // Idle timer
+  logic [31:0] idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q       <= '0;
+      down_o       <= 1'b0;
+      down_event_o <= 1'b0;
+    end else begin
+      down_event_o <= 1'b0;
+      if (!enable_i || port_first) begin
+        idle_q <= '0;
+        down_o <= 1'b0;
+      end else if (idle_limit_i != '0 && !down_o) begin
+        idle_q <= idle_q + 1'b1;
+        if (idle_q + 1'b1 >= idle_limit_i) begin
+          down_o       <= 1'b1;
+          down_event_o <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fields of the line that the buffer does not need
+  logic unused_fields;
+  assign unused_fields = ^{beat_i.tag, frame_i.start, frame_i.tag};
+
+  // Assertions
+  property p_ring_bounded;
+    @(posedge clk) disable iff (!rst_n)
+      ring_t'(tail_q - head_q) <= ring_t'(Frames) && used_beats <= fill_t'(Depth);
+  endproperty
+  a_ring_bounded :
+  assert property (p_ring_bounded);
+
+  property p_allocate_with_room;
+    @(posedge clk) disable iff (!rst_n) allocate |-> !held_q[tail_entry];
+  endproperty
+  a_allocate_with_room :
+  assert property (p_allocate_with_room);
+
+  property p_write_inside_frame;
+    @(posedge clk) disable iff (!rst_n) write |-> written_q[port_entry] < index_t'(FrameBeats) ||
+        allocate;
+  endproperty
+  a_write_inside_frame :
+  assert property (p_write_inside_frame);
+
+  property p_read_written;
+    @(posedge clk) disable iff (!rst_n) read && !play_start_i |->
+        play_count_q < written_q[play_entry_q] && held_q[play_entry_q];
+  endproperty
+  a_read_written :
+  assert property (p_read_written);
+
+  property p_start_when_waiting;
+    @(posedge clk) disable iff (!rst_n) play_start_i |-> wait_valid && !play_q;
+  endproperty
+  a_start_when_waiting :
+  assert property (p_start_when_waiting);
+
+  property p_one_in_stream;
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+        held_q & stream_q
+    );
+  endproperty
+  a_one_in_stream :
+  assert property (p_one_in_stream);
+
+  property p_received_drop_waiting;
+    @(posedge clk) disable iff (!rst_n) (received_drop_i & ~received_check_o) == '0;
+  endproperty
+  a_received_drop_waiting :
+  assert property (p_received_drop_waiting);
+
+  property p_release_held;
+    @(posedge clk) disable iff (!rst_n) (release_entry & ~held_q) == '0;
+  endproperty
+  a_release_held :
+  assert property (p_release_held);
+
+endmodule

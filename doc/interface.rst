@@ -573,14 +573,16 @@ Merged stream
 A frame holds the merged stream from its first merged beat to its last merged beat, and the stream
 is free at edge t when no frame holds it at t. A frame leaves the stream early only when it is cut
 at its verdict, preempted or found to have no channel. Two delays of the merge logic appear in the
-rules, P = 2 and G = 2. At each edge t the rules are applied in this order.
+rules, P = 2 and G = 2. At each edge t the drops of waiting frames that rules 7 and 8 make at t
+come first, and then the rules are applied in this order.
 
-1. Play. Waiting frames are played oldest first, by the capture edge of their first beat, and for
-   frames that started at the same edge the leading line first. The oldest waiting frame starts
-   playing at the first edge e at which e is at least its first capture edge plus P and the last
-   merged beat of the frame that held the stream before it is at or before e - G. Beat i of a
-   played frame enters at the later of the edge after its beat i - 1 entered and the capture edge
-   of beat i plus P. A played frame is judged like any other.
+1. Play. A play can start at edge e when the stream is free at e and the last merged beat of the
+   frame that held the stream before is at or before e - G. The candidates are the waiting frames
+   whose first beat was captured at e - P or before. The frames of the line that leads at edge
+   e - 1 go before those of the other line, and the frames of one line go in the order in which
+   they arrived. The first candidate in this order starts playing at e. Beat i of a played frame
+   enters at the later of the edge after its beat i - 1 entered and the capture edge of beat i
+   plus P. A played frame is judged like any other.
 2. Pass-through. A frame whose first beat is captured at t while the stream is free at t, after
    rule 1, and while no earlier frame of its own line waits, enters at once, and every later beat
    of it enters at its capture edge. When frames of both lines can pass at t, the frame of the
@@ -605,9 +607,11 @@ rules, P = 2 and G = 2. At each edge t the rules are applied in this order.
    keeps it to its last beat unless it is preempted. Apart from ``LINE_CUT``, a frame without a
    channel is not counted in the arbiter counters.
 7. Errored waiting frame. A waiting frame whose last beat arrived with the FCS-error flag is never
-   played and is dropped without a count. Let the last beat be captured at edge x and the play be
-   due to start at edge e. If x <= e - P, the frame is dropped. If x >= e, the frame is playing
-   when the flag arrives and is played to its end. For e - P < x < e the order is free.
+   played and is dropped without a count. Let the last beat be captured at edge x. The frame is
+   dropped at edge x + 2 and still waits at x + 1, so a first beat of its line at x + 1 waits
+   behind it. A holder preempted at edge t whose errored last beat was captured at t - 1 or before
+   is dropped at t + 1. If a play of the frame is due to start at edge e with x >= e, the frame is
+   playing when the flag arrives and is played to its end. For x = e - 1 the order is free.
 8. Already received. A waiting frame with a channel whose sequence beat was captured at its port
    at edge k is dropped at the first edge e, from k + 2 on, at which three things hold: its channel
    is seeded, its number is marked received or older than the window (d <= -64), in the window as
@@ -615,9 +619,11 @@ rules, P = 2 and G = 2. At each edge t the rules are applied in this order.
    at e - 2 or before, and no frame judged new with the same channel and number has its last
    merged beat at e - 1 or later. The frame is counted in ``LINE_DUPLICATE`` (marked) or
    ``LINE_STALE`` (older) of its line, never enters the merged stream again and is not played at
-   e. A frame whose errored last beat was captured at e - 2 or before is dropped by rule 7 instead
-   and not counted. This drop reads the window and never changes it, so the window still takes at
-   most one verdict per edge.
+   e. It still waits at e - 1, so a first beat of its line at e - 1 waits behind it. A frame whose
+   errored last beat was captured at e - 2 or before is dropped by rule 7 instead and not counted.
+   This drop reads the window and never changes it, so the window still takes at most one verdict
+   per edge. Several frames of one line dropped at one edge are counted together, with the same
+   delay as a single drop.
 
 A frame dropped at its first beat for a full buffer (see `Buffers`_) takes no part in these rules.
 A one-beat frame (a runt) is never written into a buffer and never preempts. In dual-line mode it
@@ -632,17 +638,33 @@ The lead
 ~~~~~~~~
 
 The lead names the leading line and is A after reset. It moves only on dual-line frames. Each line
-keeps the channel and number of its latest sequence beat captured at its port. For a frame with a
-channel, the block notes at its sequence beat at the port whether the channel was unseeded or the
-number was newer (d > 0) than the newest number as left by the verdicts up to and including that
-edge. When the frame's last beat is captured at its port at edge f without the FCS-error flag, the
-lead moves to the frame's line if the note says newer and the other line's latest sequence beat
-captured at or before edge f + 1 did not carry the same channel and number. The new lead holds from
-edge f + 2, and a first beat captured at f + 2 or later is decided with it. If both lines meet this
-condition at one edge, the lead stays where it is. ``LINE_STATUS.LEAD`` shows the lead.
+keeps the channel and number of the latest sequence beat of a dual-line frame with a channel
+captured at its port, and the outcome at its port of the frame that carried it. The outcome is open
+until that frame's last beat is captured, and then good or errored by the FCS-error flag of that
+beat. Two rules move the lead.
 
-As a result, a line that keeps losing or corrupting datagrams does not keep the lead, and a line
-that only repeats what the other line already delivered never takes it.
+1. First good copy. For a frame with a channel, the block notes at its sequence beat at the port
+   whether the channel was unseeded or the number was newer (d > 0) than the newest number as left
+   by the verdicts up to and including that edge. When the frame's last beat is captured at its
+   port at edge f without the FCS-error flag, the lead moves to the frame's line if the note says
+   newer and the other line's latest sequence beat captured at or before edge f + 1 did not carry
+   the same channel and number. The new lead holds from edge f + 2. If both lines meet this
+   condition at one edge, the lead stays where it is.
+2. Errored leading copy. At every edge t, take each line's latest sequence beat captured at or
+   before t - 1 and its outcome as known from the last beats captured at or before t - 1. If the
+   two carry the same channel and number, the outcome on the leading line is errored and the
+   outcome on the other line is good, the lead moves to the other line and holds from edge t + 1.
+   When the later of the two last beats is captured at edge f, the new lead holds from f + 2.
+
+A first beat captured at an edge is decided with the lead that holds at that edge, and a play that
+starts at edge e is ordered with the lead that holds at e - 1 (see `Merged stream`_).
+``LINE_STATUS.LEAD`` shows the lead.
+
+As a result, a line that keeps losing or corrupting datagrams does not keep the lead, a line whose
+copy of a number ended good while the leading line's copy of it ended errored takes the lead, and a
+line that only repeats what the other line already delivered never takes it. The two rules never
+disagree at one edge, because rule 2 needs an errored outcome on the leading line and rule 1 needs
+a good one on the line that claims.
 
 Latency with two lines
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -677,6 +699,8 @@ released. A frame is released at these edges:
 * a played frame, at the edge after its last merged beat, whatever the verdict, because its beats
   are read from the buffer until then;
 * a holder preempted at edge t when it is already known to have no channel, at t + 1;
+* a holder preempted at edge t whose errored last beat was captured at t - 1 or before (rule 7), at
+  t + 1;
 * a waiting frame known to have no channel at edge k (rule 6), at k + 1;
 * a waiting frame whose errored last beat is captured at edge x (rule 7), at x + 2;
 * a waiting frame dropped at edge e by rule 8, at e;
@@ -702,7 +726,10 @@ The buffers are sized for identical lines at the 25 Gb/s line rate, whatever the
 FCS errors. A duplicate copy holds the merged stream only up to its verdict, a whole datagram
 crosses the stream twice only when its first copy is corrupted, a waiting copy that ended with an
 FCS error is never played, and a waiting copy whose twin was accepted is dropped by rule 8 of
-`Merged stream`_ without being played. A single-line frame that passes through never overflows.
+`Merged stream`_ without being played. When the leading line corrupts its copies, the lead moves to
+the other line (rule 2 of `The lead`_), whose waiting copies are then played ahead of those of the
+corrupting line, so a burst of errors cannot make every datagram cross the stream twice. A
+single-line frame that passes through never overflows.
 
 Line health
 ~~~~~~~~~~~
@@ -1225,7 +1252,11 @@ Requests that meet
    * - record due and log FIFO full
      - the record still leaves on ``m_dec``; only the copy is dropped
    * - first beats of both lines at one edge, stream free
-     - the leading line's frame passes through and the other waits
+     - the leading line's frame passes through and the other waits. When a frame of the leading
+       line waits, the leading line's new frame waits behind it, and the other line's frame passes
+       through unless a frame of its own line waits.
+   * - waiting frames on both lines when a play can start
+     - the leading line's frames go first, as given in rule 1 of `Merged stream`_
    * - a first beat at the edge at which a waiting frame starts playing
      - the play goes first and the new frame finds the stream held. It waits or, as a dual-line
        frame of the leading line meeting a played frame of the other line, preempts the play, which
@@ -1239,8 +1270,8 @@ Requests that meet
      - no preemption. A holder judged new keeps the stream and the new frame waits. A holder judged
        duplicate or stale has already left, and the new frame meets a free stream.
    * - a last beat that moves the lead, captured at edge f, and a first beat of either line at edge
-       f + 1 or earlier
-     - the first beat is decided with the old lead
+       f + 1 or earlier, or a play that starts at edge f + 2 or earlier
+     - the first beat is decided, and the play ordered, with the old lead
    * - ``RESYNC`` of channel k and a verdict of channel k at about the same time
      - a write whose response is transferred at edge b unseeds the channel for every verdict at
        edge b + 4 or later, and not for a verdict at or before the edge at which its data was
@@ -1267,8 +1298,11 @@ Requests that meet
      - the twin is dropped two edges after the last merged beat of the accepted copy at the
        earliest, which is also the first edge at which it could be played. A copy that ended with
        an FCS error has its mark cleared by then, so its twin is played and judged new.
-   * - last beats of both lines at one edge that would each move the lead
+   * - last beats of both lines at one edge that would each move the lead by rule 1 of `The lead`_
      - the lead does not move
+   * - an errored last beat of the leading line's copy and a good last beat of the other line's
+       copy of the same number, in either order
+     - the lead moves two edges after the later of the two, by rule 2 of `The lead`_
    * - a first beat while the other line's frame holds the stream in single-line mode
      - the new frame is in dual-line mode and waits, because a single-line frame is never
        preempted

@@ -106,6 +106,7 @@ module kw_arbiter
   logic      [Lines-1:0]                     preempt;
   logic      [Lines-1:0]                     judged;
   logic      [Lines-1:0]                     play_start;
+  logic      [Lines-1:0]                     waiting;
   logic      [Lines-1:0]                     wait_valid;
   logic      [Lines-1:0][    StampWidth-1:0] wait_stamp;
   beat_t     [Lines-1:0]                     play_beat;
@@ -160,6 +161,7 @@ module kw_arbiter
         .received_channel_o   (received_channel[l]),
         .received_number_o    (received_number[l]),
         .received_drop_i      (received_drop[l]),
+        .waiting_o            (waiting[l]),
         .wait_valid_o         (wait_valid[l]),
         .wait_stamp_o         (wait_stamp[l]),
         .play_beat_o          (play_beat[l]),
@@ -183,7 +185,7 @@ module kw_arbiter
   // other line's single-line frame counts too, so that a first beat after an enable change waits
   // for it instead of cutting it.
   for (genvar l = 0; l < Lines; l++) begin : g_dual
-    assign dual[l] = both_enabled || |wait_valid ||
+    assign dual[l] = both_enabled || |waiting ||
         (holder_q && (!holder_single_q || holder_line_q != 1'(l)));
   end
 
@@ -202,15 +204,16 @@ module kw_arbiter
 
   assign free = !holder_q;
   assign preemptable = holder_q && !holder_single_q && !holder_judged_q;
-  assign both_start = &port_start;
+  // Both lines can pass only when neither has a frame waiting ahead of its first beat
+  assign both_start = &(port_start & ~waiting);
 
   for (genvar l = 0; l < Lines; l++) begin : g_take
     logic leading;
     logic pass;
 
     assign leading = lead_q == 1'(l);
-    assign pass = port_start[l] && !wait_valid[l] && free && (!both_start || leading);
-    assign preempt[l] = dual[l] && port_start[l] && !wait_valid[l] && leading && preemptable &&
+    assign pass = port_start[l] && !waiting[l] && free && (!both_start || leading);
+    assign preempt[l] = dual[l] && port_start[l] && !waiting[l] && leading && preemptable &&
         holder_line_q != 1'(l);
     assign take[l] = dual[l] ? pass || preempt[l] : port_start[l];
   end
@@ -704,7 +707,7 @@ module kw_arbiter
 
   property p_single_line_pass_through;
     @(posedge clk) disable iff (!rst_n)
-      !(&dual) |-> !(|wait_valid) && !(holder_q && (holder_play_q || !holder_single_q));
+      !(&dual) |-> !(|waiting) && !(holder_q && (holder_play_q || !holder_single_q));
   endproperty
   a_single_line_pass_through :
   assert property (p_single_line_pass_through);
@@ -720,7 +723,7 @@ module kw_arbiter
   assert property (p_pending_bounded);
 
   property p_single_line_free;
-    @(posedge clk) disable iff (!rst_n) |(take & ~dual) |-> !holder_q && !(|wait_valid);
+    @(posedge clk) disable iff (!rst_n) |(take & ~dual) |-> !holder_q && !(|waiting);
   endproperty
   a_single_line_free :
   assert property (p_single_line_free);

@@ -56,7 +56,8 @@ module kw_arbiter_line
     output logic [Frames-1:0][ NumberWidth-1:0] received_number_o,
     input  logic [Frames-1:0]                   received_drop_i,
 
-    // Oldest waiting frame
+    // Any frame waiting, and the oldest one that can be played
+    output logic                  waiting_o,
     output logic                  wait_valid_o,
     output logic [StampWidth-1:0] wait_stamp_o,
 
@@ -232,8 +233,9 @@ module kw_arbiter_line
   index_t                        out_index_q;
   stored_beat_t                  read_beat;
 
-  // Pick the oldest waiting frame, in ring order from the head. A frame whose FCS error or lack
-  // of a channel shows in this cycle is dropped at the next edge, so it is passed over.
+  // Pick the oldest waiting frame that can still be played, in ring order from the head. A frame
+  // that is errored, already received, without a channel or of a disabled line is dropped at the
+  // next edge at the latest, so it is passed over.
   logic                          wait_valid;
   logic         [EntryWidth-1:0] wait_entry;
 
@@ -243,7 +245,8 @@ module kw_arbiter_line
     for (int k = Frames - 1; k >= 0; k--) begin
       logic [EntryWidth-1:0] entry;
       entry = head_q[EntryWidth-1:0] + EntryWidth'(k);
-      if (held_q[entry] && !stream_q[entry] && !(port_error && end_entry_q == entry) &&
+      if (enable_i && held_q[entry] && !stream_q[entry] && !errored_q[entry] &&
+          !(port_error && end_entry_q == entry) &&
           !received_drop_i[entry] &&
           !(port_entry_valid_q && port_entry_q == entry && (port_no_number || port_no_channel)))
       begin
@@ -255,6 +258,10 @@ module kw_arbiter_line
 
   assign wait_valid_o = wait_valid;
   assign wait_stamp_o = first_stamp_q[wait_entry];
+
+  // A frame dropped at the next edge still waits in this cycle, so a first beat of the line
+  // behind it waits too
+  assign waiting_o = enable_i && |(held_q & ~stream_q);
 
   // Read the next beat of the played frame once it is written
   logic     read;
@@ -393,6 +400,7 @@ module kw_arbiter_line
     logic waiting;
     logic passing;
     logic unnumbered;
+    logic errored;
 
     assign port_frame = port_entry_valid_q && port_entry_q == EntryWidth'(k);
     assign end_frame = end_entry_valid_q && end_entry_q == EntryWidth'(k);
@@ -400,14 +408,15 @@ module kw_arbiter_line
     assign waiting = held_q[k] && !stream_q[k];
     assign passing = held_q[k] && stream_q[k] && !played;
     assign unnumbered = unnumbered_q[k] || (port_frame && (port_no_number || port_no_channel));
+    assign errored = errored_q[k] || (end_frame && port_error);
 
     always_comb begin
       release_entry[k] = 1'b0;
       // A frame preempted in the cycle of its last beat at the port stays held to be played
       if (passing && !preempt_i && (judged_i || (port_frame && port_last))) release_entry[k] = 1'b1;
-      if (passing && preempt_i && (unnumbered || overlong_q[k])) release_entry[k] = 1'b1;
+      if (passing && preempt_i && (unnumbered || errored || overlong_q[k])) release_entry[k] = 1'b1;
       if (played && play_end && !preempt_i) release_entry[k] = 1'b1;
-      if (played && preempt_i && overlong_q[k]) release_entry[k] = 1'b1;
+      if (played && preempt_i && (errored || overlong_q[k])) release_entry[k] = 1'b1;
       if (waiting && port_frame && (port_no_number || port_no_channel)) release_entry[k] = 1'b1;
       if (waiting && end_frame && port_error) release_entry[k] = 1'b1;
       if (waiting && port_frame && overlong) release_entry[k] = 1'b1;

@@ -48,8 +48,6 @@ module kw_arbiter
   localparam int unsigned Checks = Lines * Frames;
   localparam int unsigned PendingWidth = kw_idx_w(Frames) + 2;
 
-  typedef logic signed [StampWidth-1:0] stamp_difference_t;
-
   // Line inputs by index
   gcfg_t     [Lines-1:0] line_gcfg;
   beat_t     [Lines-1:0] line_beat;
@@ -108,7 +106,6 @@ module kw_arbiter
   logic      [Lines-1:0]                     play_start;
   logic      [Lines-1:0]                     waiting;
   logic      [Lines-1:0]                     wait_valid;
-  logic      [Lines-1:0][    StampWidth-1:0] wait_stamp;
   beat_t     [Lines-1:0]                     play_beat;
   beat_end_t [Lines-1:0]                     play_end;
   gcfg_t     [Lines-1:0]                     play_gcfg;
@@ -163,7 +160,6 @@ module kw_arbiter
         .received_drop_i      (received_drop[l]),
         .waiting_o            (waiting[l]),
         .wait_valid_o         (wait_valid[l]),
-        .wait_stamp_o         (wait_stamp[l]),
         .play_beat_o          (play_beat[l]),
         .play_end_o           (play_end[l]),
         .play_gcfg_o          (play_gcfg[l]),
@@ -218,16 +214,14 @@ module kw_arbiter
     assign take[l] = dual[l] ? pass || preempt[l] : port_start[l];
   end
 
-  // Start the oldest waiting frame when the stream is free, two edges after its last holder
+  // Start a waiting frame when the stream is free, two edges after its last holder. The line
+  // that leads goes first, so that a copy of the other line never crosses the stream ahead of its
+  // twin on the leading line.
   logic play_go;
   logic play_line;
-  logic a_older;
 
-  assign a_older = stamp_difference_t'(wait_stamp[LineA] - wait_stamp[LineB]) < 0 ||
-      (wait_stamp[LineA] == wait_stamp[LineB] && lead_q == 1'(LineA));
-  assign play_go = free && !(|take) && (|wait_valid);
-  assign play_line = !wait_valid[LineA] ? 1'(LineB) :
-      (!wait_valid[LineB] ? 1'(LineA) : (a_older ? 1'(LineA) : 1'(LineB)));
+  assign play_go   = free && !(|take) && (|wait_valid);
+  assign play_line = wait_valid[lead_q] ? lead_q : !lead_q;
 
   for (genvar l = 0; l < Lines; l++) begin : g_play_start
     assign play_start[l] = play_go && play_line == 1'(l);
@@ -386,6 +380,10 @@ module kw_arbiter
   logic [Lines-1:0]                   numbered_q;
   logic [Lines-1:0]                   newer_q;
   logic [Lines-1:0]                   lead_claim;
+  logic [Lines-1:0]                   last_ended_q;
+  logic [Lines-1:0]                   last_good_q;
+  logic [Lines-1:0]                   last_ended;
+  logic [Lines-1:0]                   last_good;
 
   for (genvar l = 0; l < Lines; l++) begin : g_lead
     localparam int unsigned Other = 1 - l;
@@ -402,6 +400,10 @@ module kw_arbiter
          port_number[Other] == probe_number_q[l]);
     assign lead_claim[l] = port_end[l] && port_end_good[l] && numbered && newer_number && !twin;
 
+    // Outcome at the port of the frame of the latest sequence beat
+    assign last_ended[l] = last_ended_q[l] || (port_end[l] && numbered);
+    assign last_good[l] = last_ended_q[l] ? last_good_q[l] : port_end_good[l];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         probe_q[l]         <= 1'b0;
@@ -412,8 +414,16 @@ module kw_arbiter
         last_number_q[l]   <= '0;
         numbered_q[l]      <= 1'b0;
         newer_q[l]         <= 1'b0;
+        last_ended_q[l]    <= 1'b0;
+        last_good_q[l]     <= 1'b0;
       end else begin
         probe_q[l] <= port_sequence[l];
+        if (port_sequence[l]) begin
+          last_ended_q[l] <= 1'b0;
+        end else if (port_end[l] && numbered) begin
+          last_ended_q[l] <= 1'b1;
+          last_good_q[l]  <= port_end_good[l];
+        end
         if (port_sequence[l]) begin
           probe_channel_q[l] <= line_beat[l].channel;
           probe_number_q[l]  <= port_number[l];
@@ -432,6 +442,17 @@ module kw_arbiter
     end
   end
 
+  // Hand the lead over when both lines' latest copies carry one number, and the leading line's
+  // ended with an FCS error while the other line's ended good
+  logic same_copy;
+  logic errored_lead;
+  logic lead_errored;
+
+  assign same_copy = &last_valid_q && last_channel_q[LineA] == last_channel_q[LineB] &&
+      last_number_q[LineA] == last_number_q[LineB];
+  assign lead_errored = last_ended[lead_q] && !last_good[lead_q];
+  assign errored_lead = same_copy && lead_errored && last_ended[!lead_q] && last_good[!lead_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lead_q         <= 1'(LineA);
@@ -440,6 +461,7 @@ module kw_arbiter
     end else begin
       if (lead_claim == 2'b01) lead_q <= 1'(LineA);
       else if (lead_claim == 2'b10) lead_q <= 1'(LineB);
+      else if (errored_lead) lead_q <= !lead_q;
       both_enabled_q <= both_enabled;
       if (merged_valid && merged_beat.first) frame_ok_q <= 1'b1;
       if (judged_bad) frame_ok_q <= 1'b0;
@@ -721,6 +743,13 @@ module kw_arbiter
   endproperty
   a_pending_bounded :
   assert property (p_pending_bounded);
+
+  property p_errored_lead_agrees;
+    @(posedge clk) disable iff (!rst_n)
+      errored_lead && lead_claim != '0 |-> lead_claim == (2'b01 << !lead_q);
+  endproperty
+  a_errored_lead_agrees :
+  assert property (p_errored_lead_agrees);
 
   property p_single_line_free;
     @(posedge clk) disable iff (!rst_n) |(take & ~dual) |-> !holder_q && !(|waiting);

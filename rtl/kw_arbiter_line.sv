@@ -56,10 +56,9 @@ module kw_arbiter_line
     output logic [Frames-1:0][ NumberWidth-1:0] received_number_o,
     input  logic [Frames-1:0]                   received_drop_i,
 
-    // Any frame waiting, and the oldest one that can be played
-    output logic                  waiting_o,
-    output logic                  wait_valid_o,
-    output logic [StampWidth-1:0] wait_stamp_o,
+    // Any frame waiting, and whether the oldest one can be played
+    output logic waiting_o,
+    output logic wait_valid_o,
 
     // Played beat from the buffer, with what the merge needs of its frame
     output beat_t                          play_beat_o,
@@ -159,7 +158,6 @@ module kw_arbiter_line
   index_t   [    Frames-1:0]                     sequence_index_q;
   logic     [    Frames-1:0][   NumberWidth-1:0] number_q;
   logic     [    Frames-1:0][  ChannelWidth-1:0] channel_q;
-  logic     [    Frames-1:0][    StampWidth-1:0] first_stamp_q;
   logic     [    Frames-1:0][    StampWidth-1:0] sequence_stamp_q;
   logic     [    Frames-1:0][TimestampWidth-1:0] timestamp_q;
   framing_t [    Frames-1:0]                     framing_q;
@@ -257,7 +255,6 @@ module kw_arbiter_line
   end
 
   assign wait_valid_o = wait_valid;
-  assign wait_stamp_o = first_stamp_q[wait_entry];
 
   // A frame dropped at the next edge still waits in this cycle, so a first beat of the line
   // behind it waits too
@@ -446,7 +443,6 @@ module kw_arbiter_line
         sequence_index_q[k] <= '0;
         number_q[k]         <= '0;
         channel_q[k]        <= '0;
-        first_stamp_q[k]    <= '0;
         sequence_stamp_q[k] <= '0;
       end else if (allocated) begin
         held_q[k]        <= 1'b1;
@@ -457,7 +453,6 @@ module kw_arbiter_line
         unnumbered_q[k]  <= 1'b0;
         start_q[k]       <= write_pointer_q;
         written_q[k]     <= index_t'(1);
-        first_stamp_q[k] <= stamp_i;
       end else begin
         if (release_entry[k]) held_q[k] <= 1'b0;
         if (preempt_i) stream_q[k] <= 1'b0;

@@ -46,7 +46,7 @@ module kw_arbiter
   localparam int unsigned LineB = 1;
   localparam int unsigned Frames = CFG.line_buffer_frames;
   localparam int unsigned Checks = Lines * Frames;
-  localparam int unsigned PendingWidth = kw_idx_w(Frames) + 2;
+  localparam int unsigned DropWidth = kw_idx_w(Frames + 1);
 
   // Line inputs by index
   gcfg_t     [Lines-1:0] line_gcfg;
@@ -594,19 +594,16 @@ module kw_arbiter
     end
   end
 
-  // Count drops of received copies with the verdicts of the line. Several can fall in one cycle,
-  // so the excess is held back and counted one per cycle.
-  logic [Lines-1:0][PendingWidth-1:0] pending_duplicate_q;
-  logic [Lines-1:0][PendingWidth-1:0] pending_stale_q;
-  logic [Lines-1:0][PendingWidth-1:0] duplicate_events;
-  logic [Lines-1:0][PendingWidth-1:0] stale_events;
-  logic [Lines-1:0][PendingWidth-1:0] drop_count;
-  logic [Lines-1:0][PendingWidth-1:0] stale_count;
+  // Count the verdicts and the drops of received copies of each line in their cycle
+  logic [Lines-1:0][DropWidth-1:0] drop_count;
+  logic [Lines-1:0][DropWidth-1:0] stale_count;
+  logic [Lines-1:0][DropWidth-1:0] duplicate_events;
+  logic [Lines-1:0][DropWidth-1:0] stale_events;
 
   for (genvar l = 0; l < Lines; l++) begin : g_drop_count
     kw_count_ones #(
         .WIDTH      (Frames),
-        .COUNT_WIDTH(PendingWidth)
+        .COUNT_WIDTH(DropWidth)
     ) u_drops (
         .bits_i (received_drop[l]),
         .count_o(drop_count[l])
@@ -614,28 +611,15 @@ module kw_arbiter
 
     kw_count_ones #(
         .WIDTH      (Frames),
-        .COUNT_WIDTH(PendingWidth)
+        .COUNT_WIDTH(DropWidth)
     ) u_stales (
         .bits_i (received_stale[l]),
         .count_o(stale_count[l])
     );
 
-    assign duplicate_events[l] = pending_duplicate_q[l] + drop_count[l] - stale_count[l] +
-        PendingWidth'(judged[l] && verdict_duplicate);
-    assign stale_events[l] = pending_stale_q[l] + stale_count[l] +
-        PendingWidth'(judged[l] && verdict_stale);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_duplicate_q <= '0;
-      pending_stale_q     <= '0;
-    end else begin
-      for (int l = 0; l < Lines; l++) begin
-        pending_duplicate_q[l] <= duplicate_events[l] - PendingWidth'(duplicate_events[l] != '0);
-        pending_stale_q[l]     <= stale_events[l] - PendingWidth'(stale_events[l] != '0);
-      end
-    end
+    assign duplicate_events[l] = drop_count[l] - stale_count[l] +
+        DropWidth'(judged[l] && verdict_duplicate);
+    assign stale_events[l] = stale_count[l] + DropWidth'(judged[l] && verdict_stale);
   end
 
   // Status and counter events
@@ -652,8 +636,8 @@ module kw_arbiter
       status_o.ingress_taken <= ingress_taken;
       for (int l = 0; l < Lines; l++) begin
         count_o.accepted[l]  <= judged[l] && verdict_new;
-        count_o.duplicate[l] <= duplicate_events[l] != '0;
-        count_o.stale[l]     <= stale_events[l] != '0;
+        count_o.duplicate[l] <= duplicate_events[l];
+        count_o.stale[l]     <= stale_events[l];
         count_o.overflow[l]  <= overflow[l];
         count_o.cut[l]       <= |preempt && holder_line_q == 1'(l) && holder_merged_q;
         count_o.delayed[l]   <= judged[l] && verdict_new && holder_play_q;
@@ -734,15 +718,14 @@ module kw_arbiter
   a_single_line_pass_through :
   assert property (p_single_line_pass_through);
 
-  property p_pending_bounded;
+  // A line holds at most Frames copies, the holder among them
+  property p_drops_bounded;
     @(posedge clk) disable iff (!rst_n)
-      pending_duplicate_q[0] < PendingWidth'(2 * Frames) &&
-      pending_duplicate_q[1] < PendingWidth'(2 * Frames) &&
-      pending_stale_q[0] < PendingWidth'(2 * Frames) &&
-      pending_stale_q[1] < PendingWidth'(2 * Frames);
+      32'(duplicate_events[LineA]) + 32'(stale_events[LineA]) <= Frames &&
+      32'(duplicate_events[LineB]) + 32'(stale_events[LineB]) <= Frames;
   endproperty
-  a_pending_bounded :
-  assert property (p_pending_bounded);
+  a_drops_bounded :
+  assert property (p_drops_bounded);
 
   property p_errored_lead_agrees;
     @(posedge clk) disable iff (!rst_n)

@@ -296,11 +296,14 @@ typedef struct packed {
   logic [kw_pkg::Lines-1:0]          ingress_taken;
 } arb_status_t;
 
-// Arbiter counter events, one bit per line, and the numbers lost by the one verdict of a cycle
+// Arbiter counter events per line, and the numbers lost by the one verdict of a cycle. Every
+// waiting frame of a line can be dropped in one cycle, so duplicates and stale copies are counts.
+localparam int unsigned LineDropWidth = kw_pkg::kw_idx_w(CFG.line_buffer_frames + 1);
+
 typedef struct packed {
-  logic [kw_pkg::Lines-1:0]    accepted;
-  logic [kw_pkg::Lines-1:0]    duplicate;
-  logic [kw_pkg::Lines-1:0]    stale;
+  logic [kw_pkg::Lines-1:0]                    accepted;
+  logic [kw_pkg::Lines-1:0][LineDropWidth-1:0] duplicate;
+  logic [kw_pkg::Lines-1:0][LineDropWidth-1:0] stale;
   logic [kw_pkg::Lines-1:0]    overflow;
   logic [kw_pkg::Lines-1:0]    cut;
   logic [kw_pkg::Lines-1:0]    delayed;

@@ -394,10 +394,11 @@ module kw_arbiter
 
     assign numbered = numbered_q[l] || probe_q[l];
     assign newer_number = probe_q[l] ? newer[l] : newer_q[l];
-    assign twin = (last_valid_q[Other] && last_channel_q[Other] == probe_channel_q[l] &&
-                   last_number_q[Other] == probe_number_q[l]) ||
-        (port_sequence[Other] && line_beat[Other].channel == probe_channel_q[l] &&
-         port_number[Other] == probe_number_q[l]);
+    // Compare with the other line's latest sequence beat, the one in this cycle if there is one
+    assign twin = port_sequence[Other] ?
+        line_beat[Other].channel == probe_channel_q[l] && port_number[Other] == probe_number_q[l] :
+        last_valid_q[Other] && last_channel_q[Other] == probe_channel_q[l] &&
+        last_number_q[Other] == probe_number_q[l];
     assign lead_claim[l] = port_end[l] && port_end_good[l] && numbered && newer_number && !twin;
 
     // Outcome at the port of the frame of the latest sequence beat

@@ -413,7 +413,7 @@ module kw_arbiter_line
       if (passing && !preempt_i && (judged_i || (port_frame && port_last))) release_entry[k] = 1'b1;
       if (passing && preempt_i && (unnumbered || errored || overlong_q[k])) release_entry[k] = 1'b1;
       if (played && play_end && !preempt_i) release_entry[k] = 1'b1;
-      if (played && preempt_i && (errored || overlong_q[k])) release_entry[k] = 1'b1;
+      if (played && preempt_i && (unnumbered || errored || overlong_q[k])) release_entry[k] = 1'b1;
       if (waiting && port_frame && (port_no_number || port_no_channel)) release_entry[k] = 1'b1;
       if (waiting && end_frame && port_error) release_entry[k] = 1'b1;
       if (waiting && port_frame && overlong) release_entry[k] = 1'b1;

@@ -673,6 +673,20 @@ module kw_arbiter
   a_one_taker :
   assert property (p_one_taker);
 
+  // The merged stream takes the beat of one frame per cycle: a new frame only when the holder
+  // stops, and never past a waiting frame of its own line
+  property p_one_frame_per_cycle;
+    @(posedge clk) disable iff (!rst_n) |take |-> !continuing && !play_go;
+  endproperty
+  a_one_frame_per_cycle :
+  assert property (p_one_frame_per_cycle);
+
+  property p_line_order;
+    @(posedge clk) disable iff (!rst_n) (take & dual & waiting) == '0;
+  endproperty
+  a_line_order :
+  assert property (p_line_order);
+
   property p_play_when_free;
     @(posedge clk) disable iff (!rst_n) play_go |=> holder_q && holder_play_q;
   endproperty

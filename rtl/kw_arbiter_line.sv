@@ -637,6 +637,12 @@ module kw_arbiter_line
   a_start_when_waiting :
   assert property (p_start_when_waiting);
 
+  property p_playable_waits;
+    @(posedge clk) disable iff (!rst_n) wait_valid |-> waiting_o;
+  endproperty
+  a_playable_waits :
+  assert property (p_playable_waits);
+
   property p_one_in_stream;
     @(posedge clk) disable iff (!rst_n) $onehot0(
         held_q & stream_q

@@ -352,19 +352,36 @@ class tb_case;
       end
 
       // FCS error on the first copy while the other waits, after the other was dropped, and
-      // with the other far behind
+      // with the other far behind. An errored first copy on the leading line with a good twin
+      // hands the lead over, so the line of the first copy alternates. A copy far ahead on the
+      // other line keeps the lead where it is.
       CaseFcsTwin: begin
+        int first;
+        int sign;
+
         sparse();
+        first = 0;
         for (int i = 0; i < 40; i++) begin
           if (i == 20) begin
             add_setting(drained(), SettingWaitClear, 0);
             not_before = drained() + 5;
           end
+          sign = first == 0 ? 1 : -1;
           case (i % 4)
-            0: place_pair(new_datagram(5, number++, any_beats()), $urandom_range(1, 6), 1, 1, 1, 0, 16);
+            0: begin
+              place_pair(new_datagram(5, number++, any_beats()), sign * $urandom_range(1, 6), 1, 1,
+                         first == 0, first == 1, 16);
+              first = 1 - first;
+            end
             1: place_pair(new_datagram(5, number++, short_beats()), 0, 1, 1, 1, 1, 100);
-            2: place_pair(new_datagram(5, number++, short_beats()), 150, 1, 1, 1, 0, 16);
-            default: place_pair(new_datagram(5, number++, any_beats()), $urandom_range(0, 6), 1, 1, 0, 0, 16);
+            2: begin
+              place_pair(new_datagram(5, number++, short_beats()), -sign * 150, 1, 1, first == 1,
+                         first == 0, 16);
+            end
+            default: begin
+              place_pair(new_datagram(5, number++, any_beats()), sign * $urandom_range(0, 6), 1, 1,
+                         0, 0, 16);
+            end
           endcase
         end
       end
@@ -568,7 +585,8 @@ class tb_case;
       CaseLeadChange: reached = model.lead_moves >= 5 && a[MERGE_CUTS] + b[MERGE_CUTS] > 0;
       CaseLossOne: reached = sum_lost() == 0 && a[MERGE_DELAYED] + b[MERGE_DELAYED] > 0;
       CaseLossBoth: reached = sum_lost() == missing_both && missing_both > 0;
-      CaseFcsTwin: reached = b[MERGE_DELAYED] > 0 && unaccepted() > 0;
+      CaseFcsTwin: reached = a[MERGE_DELAYED] > 0 && b[MERGE_DELAYED] > 0 && unaccepted() > 0 &&
+          model.lead_moves >= 9;
       CaseErrorBurst: reached = a[MERGE_OVERFLOWS] + b[MERGE_OVERFLOWS] == 0 && sum_lost() == 0;
       CaseChannels: reached = model.seeded[0] && model.seeded[1];
       CaseWrap: reached = model.newest[15] < 100 && b[MERGE_STALES] > 0;
@@ -658,16 +676,19 @@ class tb_case;
     errors += differs("half range stale", f[3].verdict, MERGE_STALE);
     errors += differs("0 lost when 9 arrives", m.lost[0], 1);
 
-    // FCS error on A's copy while B's waits; then both errored, B's flag two edges before play
+    // FCS error on A's copy while B's waits, so the lead moves to B two edges after A's errored
+    // last beat at 15; then both errored, A's flag two edges before play
     m = hand_model(64);
-    f = '{hand(m, 0, 10, 6, 7, 1), hand(m, 1, 12, 6, 7, 0), hand(m, 0, 40, 6, 8, 1), hand(m, 1, 42, 4, 8, 1)};
+    f = '{hand(m, 0, 10, 6, 7, 1), hand(m, 1, 12, 6, 7, 0), hand(m, 1, 40, 6, 8, 1), hand(m, 0, 42, 4, 8, 1)};
+    m.run_until(16);
+    errors += differs("lead at 16", m.lead, 0);
     m.run_until(100);
     errors += differs("B's copy new after A's error", f[1].verdict, MERGE_NEW);
     errors += differs("B's wait", f[1].wait_of(0), 5);
     errors += differs("longest wait", m.longest_wait, 5);
     errors += differs("errored waiting copy dropped", f[3].state, MERGE_DROPPED);
     errors += differs("DELAYED of B", m.counters[1][MERGE_DELAYED], 1);
-    errors += differs("lead", m.lead, 0);
+    errors += differs("lead", m.lead, 1);
 
     // A play due at the first beat of the leading line is preempted before its first beat, is not
     // counted as cut and starts again after the new frame

@@ -603,7 +603,9 @@ starts at edge e is decided in the cycle before e from a registered flag that sa
 free, so the previous frame's last merged beat is at e - 2 or earlier, which is G. Because the play
 is decided a cycle ahead, it takes the stream before a port frame that starts at the same edge. A
 first beat of the leading line at that edge can still preempt the play, which then had no merged
-beat, is not counted as cut and keeps waiting.
+beat, is not counted as cut and keeps waiting. Each line offers its oldest frame that can still be
+played, and the line that leads in the deciding cycle goes first, so the choice needs neither an
+age compare nor a search across lines.
 
 A frame takes the two-line rules when both lines are enabled at its first beat, when a frame under
 the two-line rules holds the stream or waits in either buffer, or when a frame of the other line
@@ -649,12 +651,18 @@ therefore compares the number of its waiting copies with the window of their cha
 sequence beat has arrived, and drops a copy that is marked received or older than the window,
 counted as a duplicate or stale copy. The check only reads the window. It waits until no copy judged
 new with the same number holds the stream, so that the mark clearing of an errored twin is seen
-first, and its drop goes ahead of a play decided in the same cycle.
+first, and its drop goes ahead of a play decided in the same cycle. A frame that is dropped at the
+next edge still counts as waiting for the pass-through of a first beat of its line, so the line's
+frames keep their order. The drops of one line in one cycle are added up and ``cnt_arbiter_t``
+carries the count, so each is counted in its own cycle.
 
 The lead register of each line holds the channel and number of its latest sequence beat at the
-port. A good last beat at edge f moves the lead at f + 2 when the frame's number was newer at its
-sequence beat and the other line's register at f + 1 holds a different channel or number. Claims of
-both lines at one edge leave the lead where it is.
+port, and two flags for how that frame ended at the port. A good last beat at edge f moves the lead
+at f + 2 when the frame's number was newer at its sequence beat and the other line's register at
+f + 1 holds a different channel or number. Claims of both lines at one edge leave the lead where it
+is. The lead also moves when both registers hold one channel and number, the leading line's frame
+ended errored and the other line's ended good. Without this, a line that corrupts every copy keeps
+the lead, its copies are played before the good ones, and every datagram crosses the stream twice.
 
 Buffers
 ~~~~~~~
@@ -683,10 +691,11 @@ clear.
 
 ``kw_csr`` drives the enables, the sequence field, the idle limit, a one-cycle resync pulse per
 channel and a clear pulse for ``LONGEST_WAIT`` in ``acfg_t``. ``kw_arbiter`` reports counter events
-per line and per cycle in ``cnt_arbiter_t``, with the lost numbers of the one verdict of a cycle and
-its channel, and the down bits, the lead, the seeded bits, the newest numbers and the longest wait
-in ``arb_status_t``. It also tells ``kw_csr`` which lines' frame ends belong to frames it took, so
-the ``RX_*`` counters leave out the frames of a disabled line.
+per line and per cycle in ``cnt_arbiter_t``, with counts of the duplicate and stale copies of each
+line, and the lost numbers of the one verdict of a cycle with its channel. ``arb_status_t`` carries
+the down bits, the lead, the seeded bits, the newest numbers and the longest wait. ``kw_arbiter``
+also tells ``kw_csr`` which lines' frame ends belong to frames it took, so the ``RX_*`` counters
+leave out the frames of a disabled line.
 
 Storage
 -------

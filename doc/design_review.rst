@@ -199,8 +199,11 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - high
      - A waiting copy that has ended with an FCS error is never played, a waiting copy whose number
        is already received is dropped without being played, and the lead moves only to a line whose
-       copy of a new number arrived first and ended good.
-     - ``ab_error_burst``
+       copy of a new number arrived first and ended good. The lead also moves to a line whose copy
+       of a number ended good while the leading line's copy of it ended errored, and waiting copies
+       of the leading line are played before those of the other line, so the good line's copies go
+       ahead and the corrupting line's copies are dropped as already received.
+     - ``ab_error_burst``, unit test ``arbiter`` (errors on the leading line at line rate)
    * - A4
      - Line A loses N and line B's copy waits in its buffer because line B is not leading, so the
        records of N leave 15 cycles after their trigger beat and the retract 9 cycles after the last

@@ -190,6 +190,10 @@ class kw_merge;
   kw_merge_frame         line_frame            [2];
   kw_merge_frame         held                  [2]   [$];
   kw_merge_frame         waiting               [$];
+  // Buffered frames of each line from the oldest that may still count, and copies judged new
+  // that have not left the stream
+  kw_merge_frame         ring                  [2]   [$];
+  kw_merge_frame         open_new              [$];
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
   longint                idle_start            [2];
@@ -225,8 +229,10 @@ class kw_merge;
     holder = null;
     holder_last = at - 64;
     waiting.delete();
+    open_new.delete();
     for (int l = 0; l < 2; l++) begin
       line_frame[l] = null;
+      ring[l].delete();
       held[l].delete();
       pending[l].delete();
       note_channel[l] = -1;
@@ -381,6 +387,7 @@ class kw_merge;
     end
     case (frame.verdict)
       MERGE_NEW: begin
+        open_new.push_back(frame);
         counters[frame.line][MERGE_ACCEPTED]++;
         if (frame.played) begin
           frame.delayed = 1;
@@ -430,21 +437,27 @@ class kw_merge;
                           output int unsigned beat_count);
     bit counting;
 
+    // Forget frames at the front that are released for certain in both views
+    while (ring[line].size() > 0 && ring[line][0].release_low >= 0 && now > ring[line][0].release_low &&
+           now >= ring[line][0].release_high + 2) begin
+      void'(ring[line].pop_front());
+    end
+
     frame_count = 0;
     beat_count = 0;
     counting = 0;
-    foreach (frames[i]) begin
+    foreach (ring[line][i]) begin
       kw_merge_frame frame;
-      bit            held;
+      bit            kept;
 
-      frame = frames[i];
-      if (frame.line != line || !frame.buffered || frame.first_edge() >= now) continue;
+      frame = ring[line][i];
+      if (frame.first_edge() >= now) continue;
 
       // Released for certain two edges after its release, never at or before it
-      if (frame.release_low < 0) held = 1;
-      else if (late) held = now < frame.release_high + 2;
-      else held = now <= frame.release_low;
-      if (held) counting = 1;
+      if (frame.release_low < 0) kept = 1;
+      else if (late) kept = now < frame.release_high + 2;
+      else kept = now <= frame.release_low;
+      if (kept) counting = 1;
       if (!counting) continue;
       frame_count++;
       beat_count += frame.stored_beats(frame_beats);
@@ -487,6 +500,7 @@ class kw_merge;
     end
     if (!frame.dual) begin
       frame.buffered = 1;
+      ring[l].push_back(frame);
       candidate = 1;
       return;
     end
@@ -504,6 +518,7 @@ class kw_merge;
       return;
     end
     held[l].push_back(frame);
+    ring[l].push_back(frame);
     frame.buffered = 1;
     candidate = 1;
   endfunction
@@ -652,12 +667,8 @@ class kw_merge;
         enable = enable_value[i];
       end
     end
-    foreach (limit_edge[i]) begin
-      if (limit_edge[i] == now) begin
-        idle_limit = limit_value[i];
-        idle_start = '{now, now};
-      end
-    end
+    // A new limit keeps the count, so a limit below it sets DOWN at once
+    foreach (limit_edge[i]) if (limit_edge[i] == now) idle_limit = limit_value[i];
     foreach (resync_edge[i]) begin
       if (resync_edge[i] == now) begin
         foreach (seeded[c]) if (resync_mask[i][c]) seeded[c] = 0;
@@ -669,6 +680,12 @@ class kw_merge;
   // Waiting copies whose number is already received, dropped at the next edge. Called before the
   // holder's beat of this edge, so the window holds the verdicts up to the next edge minus one.
   function void find_received();
+    for (int k = 0; k < open_new.size(); k++) begin
+      if (open_new[k].end_merged >= 0 && open_new[k].end_merged < now) begin
+        open_new.delete(k);
+        k--;
+      end
+    end
     foreach (waiting[i]) begin
       kw_merge_frame frame;
       int            c;
@@ -683,11 +700,8 @@ class kw_merge;
       d = distance(c, frame.number);
       if (d > -int'(window) && !(d <= 0 && marks[c][-d])) continue;
       blocked = 0;
-      foreach (frames[k]) begin
-        if (frames[k].verdict == MERGE_NEW && frames[k].channel == c && frames[k].number == frame.number &&
-            (frames[k].end_merged < 0 || frames[k].end_merged >= now)) begin
-          blocked = 1;
-        end
+      foreach (open_new[k]) begin
+        if (open_new[k].channel == c && open_new[k].number == frame.number) blocked = 1;
       end
       if (!blocked) frame.drop_due = now + 1;
     end

@@ -6,8 +6,10 @@
   bit [9:0]    sequence_word;
   longint      enable_at[$];
   bit [1:0]    enable_to[$];
+  longint      enable_data_at[$];
   longint      resync_at[$];
   bit [31:0]   resync_to[$];
+  longint      resync_data_at[$];
   longint      limit_at[$];
   int unsigned limit_to[$];
   longint      ab_base;
@@ -43,10 +45,12 @@
       "LINE_CTRL": begin
         enable_at.push_back(req.b_edge + 2);
         enable_to.push_back(value[1:0]);
+        enable_data_at.push_back(req.w_edge);
       end
       "RESYNC": begin
         resync_at.push_back(req.b_edge + 2);
         resync_to.push_back(value);
+        resync_data_at.push_back(req.w_edge);
       end
       "IDLE_LIMIT": begin
         limit_at.push_back(req.b_edge);
@@ -245,10 +249,12 @@
         if (unexplained <= 5)
           board.error($sformatf("LINE_STATUS read between edges %0d and %0d is 0x%08h, which the model never shows then",
                                 rd.a_edge, rd.b_edge, rd.rdata));
+        else $display("[tb] LINE_STATUS read between edges %0d and %0d is 0x%08h, which the model never shows then",
+                      rd.a_edge, rd.b_edge, rd.rdata);
       end
     end
-    $display("[tb] %0d LINE_STATUS reads during the traffic, %0d of them checked over their span", status_reads.size(),
-             status_mismatches.size());
+    $display("[tb] %0d LINE_STATUS reads during the traffic, %0d of them checked over their span, %0d never seen in the model",
+             status_reads.size(), status_mismatches.size(), unexplained);
     want = {merge.seeded_mask()[15:0], 11'd0, merge.lead, 2'd0, merge.down};
     reg_read(REG_LINE_STATUS, 0, data);
     if (data != want) board.error($sformatf("LINE_STATUS is 0x%08h, expected 0x%08h", data, want));
@@ -293,14 +299,121 @@
 
   // A twin held in its buffer while its first copy ended errored, by how the twin ended
   function automatic void cover_held_twins();
+    longint errored_first[string];
+    foreach (merge.frames[i]) begin
+      kw_merge_frame first = merge.frames[i];
+      string key = $sformatf("%0d/%0d/%0d", first.line, first.channel, first.number);
+      if (first.verdict != MERGE_NEW || !first.fcs_error) continue;
+      if (!errored_first.exists(key) || first.verdict_edge < errored_first[key]) errored_first[key] = first.verdict_edge;
+    end
     foreach (merge.frames[i]) begin
       kw_merge_frame twin = merge.frames[i];
+      string key = $sformatf("%0d/%0d/%0d", 1 - twin.line, twin.channel, twin.number);
       if (!twin.played || twin.verdict != MERGE_NEW) continue;
-      foreach (merge.frames[j]) begin
-        kw_merge_frame first = merge.frames[j];
-        if (first.line != twin.line && first.channel == twin.channel && first.number == twin.number &&
-            first.verdict == MERGE_NEW && first.fcs_error && first.verdict_edge < twin.verdict_edge)
-          cover_twin(twin.fcs_error);
+      if (errored_first.exists(key) && errored_first[key] < twin.verdict_edge) cover_twin(twin.fcs_error);
+    end
+  endfunction
+
+  // Checks that the stimulus asks for through feed options, on the merge model's prediction,
+  // which the records and counters have already matched
+  task automatic check_ab_requirements();
+    if (feed.option("no_loss") != 0) check_delivery();
+    check_no_wait();
+    if (feed.option("expect_overflow") != 0) check_overflow_cases();
+    check_write_windows();
+  endtask
+
+  // Every datagram with a good copy on a line is accepted exactly once from a good copy, and no
+  // buffer overflows
+  function automatic void check_delivery();
+    int unsigned sent_good[string];
+    int unsigned taken_good[string];
+    int unsigned missing = 0;
+    int unsigned twice = 0;
+    for (int l = 0; l < 2; l++)
+      if (merge.counters[l][MERGE_OVERFLOWS] != 0)
+        board.error($sformatf("line %s overflowed %0d times with identical lines at the line rate", l == 0 ? "A" : "B",
+                              merge.counters[l][MERGE_OVERFLOWS]));
+    foreach (merge.frames[i]) begin
+      kw_merge_frame mf = merge.frames[i];
+      string key = $sformatf("channel %0d number %0d", mf.channel, mf.number);
+      if (mf.state == MERGE_IGNORED || !mf.numbered() || mf.fcs_error) continue;
+      if (!sent_good.exists(key)) sent_good[key] = 0;
+      sent_good[key]++;
+      if (mf.accepted() && !mf.overflow) begin
+        if (!taken_good.exists(key)) taken_good[key] = 0;
+        taken_good[key]++;
+      end
+    end
+    foreach (sent_good[key]) begin
+      int unsigned taken = taken_good.exists(key) ? taken_good[key] : 0;
+      if (taken == 0) begin
+        missing++;
+        if (missing <= 5) board.error($sformatf("datagram %s arrived good on a line and was never accepted", key));
+      end else if (taken > 1) begin
+        twice++;
+        if (twice <= 5) board.error($sformatf("datagram %s was accepted %0d times", key, taken));
+      end
+    end
+    $display("[tb] %0d datagrams arrived good on at least one line, %0d never accepted, %0d accepted twice",
+             sent_good.size(), missing, twice);
+  endfunction
+
+  // Stretches of identical lines with a settled lead, where no accepted copy may wait
+  function automatic void check_no_wait();
+    for (int w = 0; w < 8; w++) begin
+      longint from = longint'(feed.option($sformatf("no_wait_from%0d", w), -1));
+      longint to = longint'(feed.option($sformatf("no_wait_to%0d", w), -1));
+      int unsigned copies = 0;
+      if (from < 0) continue;
+      foreach (merge.frames[i]) begin
+        kw_merge_frame mf = merge.frames[i];
+        longint start = mf.first_edge() - ab_base;
+        if (start < from || start >= to || !mf.accepted()) continue;
+        copies++;
+        if (mf.played)
+          board.error($sformatf("%s waited %0d cycles between offsets %0d and %0d, where the lines are identical",
+                                mf.describe(), mf.wait_of(0), from, to));
+      end
+      $display("[tb] %0d accepted copies between offsets %0d and %0d checked for no wait", copies, from, to);
+      if (copies == 0) board.error($sformatf("stimulus: no accepted copy between offsets %0d and %0d", from, to));
+    end
+  endfunction
+
+  // A buffer filled on purpose: a frame dropped at its first beat and one at its 97th beat
+  function automatic void check_overflow_cases();
+    int unsigned at_first = 0;
+    int unsigned too_long = 0;
+    foreach (merge.frames[i]) begin
+      if (!merge.frames[i].overflow) continue;
+      if (merge.frames[i].buffered) too_long++;
+      else at_first++;
+    end
+    $display("[tb] overflow: %0d frames found the buffer full, %0d reached their 97th beat", at_first, too_long);
+    if (at_first == 0 || too_long == 0) board.error("stimulus: the buffer was not filled, or no frame reached its 97th beat");
+  endfunction
+
+  // No first beat may fall where a LINE_CTRL write's order is free, and no verdict or sequence beat
+  // of a channel where a RESYNC write's order is free
+  function automatic void check_write_windows();
+    foreach (enable_at[i]) begin
+      longint low = enable_data_at[i];
+      longint high = enable_at[i] + 2;
+      foreach (merge.frames[k])
+        if (merge.frames[k].first_edge() >= low && merge.frames[k].first_edge() < high)
+          board.error($sformatf("stimulus: first beat of %s inside the free order of a LINE_CTRL write, edges %0d to %0d",
+                                merge.frames[k].describe(), low, high - 1));
+    end
+    foreach (resync_at[i]) begin
+      longint low = resync_data_at[i];
+      longint high = resync_at[i] + 2;
+      foreach (merge.frames[k]) begin
+        kw_merge_frame mf = merge.frames[k];
+        if (!mf.numbered() || !resync_to[i][mf.channel]) continue;
+        if (mf.verdict_edge > low && mf.verdict_edge < high ||
+            mf.capture[mf.sequence_beat] >= low && mf.capture[mf.sequence_beat] < high)
+          board.error($sformatf("stimulus: %s meets a RESYNC write inside its free order, edges %0d to %0d",
+                                mf.describe(), low, high - 1));
       end
     end
   endfunction
@@ -379,8 +492,10 @@
     swap_count = 0;
     enable_at.delete();
     enable_to.delete();
+    enable_data_at.delete();
     resync_at.delete();
     resync_to.delete();
+    resync_data_at.delete();
     limit_at.delete();
     limit_to.delete();
     status_reads.delete();

@@ -7,8 +7,9 @@
     for (int w = 0; w < StateWords; w++) words[w] = valid ? row[64*w+:64] : '0;
   endfunction
 
-  // Compare every instrument's state words with a second model run over the frames sent, so that
-  // a state difference is reported ahead of the records it changes
+  // Compare every instrument's state words with a second model run over the frames sent, or with
+  // two lines over the copies accepted into the merged stream, so that a state difference is
+  // reported ahead of the records it changes
   task automatic check_state(string label);
     kw_model probe = new();
     int unsigned differ = 0;
@@ -16,7 +17,10 @@
     probe.writes = model.writes;
     probe.swaps = model.swaps;
     cover_muted = 1;
-    probe.run(stream.sent);
+    if (two_lines) begin
+      probe.skip_rx = 1;
+      probe.run(merged_copies);
+    end else probe.run(stream.sent);
 
     // Apply the commits that no later lookup has brought in
     while (probe.write_ptr < probe.writes.size()) begin

@@ -601,8 +601,11 @@ module tb_top;
     bit [31:0] irq_status;
     longint unsigned expect_count[Counters];
     $display("[tb] %s: model over %0d frames", label, stream.sent.size() + stream_b.sent.size());
-    if (two_lines) ab_model();
-    else model.run(stream.sent);
+    if (two_lines) begin
+      ab_model();
+      check_ab_requirements();
+      if (feed.option("check_state") != 0) check_state(label);
+    end else model.run(stream.sent);
     foreach (model.errors[i]) $display("[model] %s", model.errors[i]);
     if (model.errors.size() > 0) fail({"model: ", model.errors[0]});
     board.compare(model.expected, monitor.dec);

@@ -44,8 +44,10 @@ package kw_cover_pkg;
     bit passed;
     bit played;
     bit cut;
+    bit cut_at_verdict;
     bit delayed;
     bit overflow;
+    int drop;
     bit lead;
     bit twin_errored;
     int held_end;
@@ -232,14 +234,15 @@ package kw_cover_pkg;
       }
     endgroup
 
-    // Frames of a line in dual-line mode, by verdict (0 not judged, 1 new, 2 duplicate, 3 stale)
+    // Frames of a line in dual-line mode, by verdict (0 no channel, 1 new, 2 duplicate, 3 stale,
+    // -1 none of these)
     covergroup cg_line_verdict;
       cp_line: coverpoint line {
         bins line_a = {0};
         bins line_b = {1};
       }
       cp_verdict: coverpoint verdict {
-        bins unjudged = {0};
+        bins no_channel = {0};
         bins new_copy = {1};
         bins duplicate = {2};
         bins stale = {3};
@@ -256,13 +259,30 @@ package kw_cover_pkg;
       cp_passed: coverpoint passed {bins pass_through = {1};}
       cp_played: coverpoint played {bins played = {1};}
       cp_cut: coverpoint cut {bins preempted = {1};}
+      cp_cut_at_verdict: coverpoint cut_at_verdict {bins cut_at_verdict = {1};}
       cp_delayed: coverpoint delayed {bins delayed = {1};}
       cp_overflow: coverpoint overflow {bins overflow = {1};}
       x_line_passed: cross cp_line, cp_passed;
       x_line_played: cross cp_line, cp_played;
       x_line_cut: cross cp_line, cp_cut;
+      x_line_cut_at_verdict: cross cp_line, cp_cut_at_verdict;
       x_line_delayed: cross cp_line, cp_delayed;
       x_line_overflow: cross cp_line, cp_overflow;
+    endgroup
+
+    // How a dual-line frame of each line left without being accepted, other than at its verdict
+    covergroup cg_line_drop;
+      cp_line: coverpoint line {
+        bins line_a = {0};
+        bins line_b = {1};
+      }
+      cp_drop: coverpoint drop {
+        bins buffer_full = {1};
+        bins beat_97 = {2};
+        bins already_received = {3};
+        bins errored_waiting = {4};
+      }
+      x_line_drop: cross cp_line, cp_drop;
     endgroup
 
     covergroup cg_lead_change;
@@ -290,6 +310,7 @@ package kw_cover_pkg;
     function new();
       cg_line_verdict = new();
       cg_line_merge = new();
+      cg_line_drop = new();
       cg_lead_change = new();
       cg_held_twin = new();
       cg_line_down = new();
@@ -487,8 +508,10 @@ package kw_cover_pkg;
 
   // Merge events
 
-  function automatic void cover_line_frame(int line, int verdict, bit passed, bit played, bit cut, bit delayed,
-                                           bit overflow);
+  // Drop is 0 for none, 1 buffer full at the first beat, 2 the 97th beat, 3 number already
+  // received while waiting, 4 errored while waiting
+  function automatic void cover_line_frame(int line, int verdict, bit passed, bit played, bit cut, bit cut_at_verdict,
+                                           bit delayed, bit overflow, int drop);
     kw_cover c = cov();
     if (cover_muted) return;
     c.line = line;
@@ -496,10 +519,13 @@ package kw_cover_pkg;
     c.passed = passed;
     c.played = played;
     c.cut = cut;
+    c.cut_at_verdict = cut_at_verdict;
     c.delayed = delayed;
     c.overflow = overflow;
+    c.drop = drop;
     c.cg_line_verdict.sample();
     c.cg_line_merge.sample();
+    if (drop != 0) c.cg_line_drop.sample();
   endfunction
 
   function automatic void cover_lead_change(bit lead);

@@ -582,7 +582,15 @@
 
   // Cover points of the merge, from the model's view of each frame
   function automatic void cover_merge_frame(kw_merge_frame mf);
+    int verdict = -1;
+    int drop = 0;
     if (mf.state == MERGE_IGNORED || !mf.dual) return;
-    cover_line_frame(mf.line, int'(mf.verdict), mf.passes > 0 && !mf.played, mf.played, mf.cuts > 0, mf.delayed,
-                     mf.overflow);
+    if (mf.verdict != MERGE_UNJUDGED) verdict = int'(mf.verdict);
+    else if (!mf.numbered() && mf.beats() > 1 && (mf.buffered || mf.passes > 0)) verdict = 0;
+    if (mf.overflow) drop = mf.buffered ? 2 : 1;
+    else if (mf.received_drop) drop = 3;
+    else if (mf.state == MERGE_DROPPED && mf.fcs_error && mf.verdict == MERGE_UNJUDGED && mf.numbered()) drop = 4;
+    cover_line_frame(mf.line, verdict, mf.passes > 0 && !mf.played, mf.played, mf.cuts > 0,
+                     mf.passes > 0 && !mf.received_drop && mf.verdict inside {MERGE_DUPLICATE, MERGE_STALE}, mf.delayed,
+                     mf.overflow, drop);
   endfunction

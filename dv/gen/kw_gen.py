@@ -1592,6 +1592,7 @@ class TwoLines:
         self.channels = list(channels)
         self.number = {c: self.rng.randrange(1 << 20) for c in self.channels}
         self.copies = [0, 0]
+        self.beats = [0, 0]
         self.datagrams = 0
 
     def header(self, number):
@@ -1606,22 +1607,31 @@ class TwoLines:
         return build_frame(self.rng, payload, dport=dport, dst=dst, **kw)
 
     def send(self, data, lose=(0, 0), fcs=(0, 0), skew=None, idle=0, rate=True):
-        """Place one datagram's copies, B skew edges after A, and move on by its time on the wire."""
+        """Place one datagram's copies, B skew edges after A, and move on by its time on the wire.
+
+        A copy never starts before the line has carried the previous one at the line rate, or with
+        rate off at one beat per cycle, so a skew that shrinks faster than the source pauses is
+        held back by the line."""
         if skew is None:
             skew = self.skew
         want = [self.cursor + max(0, -skew), self.cursor + max(0, skew)]
+        spacing = line_rate_cycles(len(data)) if rate else beats_of(data)
+        starts = [None, None]
         for port in (0, 1):
             if lose[port]:
                 continue
             start = max(want[port], self.free[port])
-            self.free[port] = start + beats_of(data)
+            self.free[port] = start + spacing
             self.stim.copy(port, start, data, fcs=fcs[port])
             self.copies[port] += 1
-        self.cursor += (line_rate_cycles(len(data)) if rate else beats_of(data)) + idle
+            self.beats[port] += beats_of(data)
+            starts[port] = start
+        self.cursor += spacing + idle
         self.datagrams += 1
+        return starts
 
     def datagram(self, channel=None, messages=None, number=None, **kw):
-        """Build and send the next datagram of a channel; return its number."""
+        """Build and send the next datagram of a channel; return the start edge of each copy."""
         if channel is None:
             channel = self.rng.choice(self.channels)
         if number is None:
@@ -1629,8 +1639,18 @@ class TwoLines:
             self.number[channel] = (number + 1) & 0xFFFFFFFF
         if messages is None:
             messages = [self.prof.message() for _ in range(self.rng.randrange(1, 6))]
-        self.send(self.frame_bytes(messages, channel, number), **kw)
-        return number
+        return self.send(self.frame_bytes(messages, channel, number), **kw)
+
+    def long_messages(self, count=8, low=90, high=120):
+        return [self.prof.message(length=self.rng.randrange(low, high)) for _ in range(count)]
+
+    def write_in_frame(self, name, value, skew=2):
+        """A register write in the middle of a long datagram on both lines, clear of every first beat."""
+        starts = self.datagram(messages=self.long_messages(), skew=skew)
+        at = max(start for start in starts if start is not None) + 12
+        assert self.cursor > at + 40
+        self.stim.register(at, name, 0, value)
+        return at
 
     def walk(self, low, high, step=3):
         self.skew = min(high, max(low, self.skew + self.rng.randrange(-step, step + 1)))
@@ -1656,14 +1676,19 @@ def ab_feed(rng, n_types=3, update_ops=None):
 
 def gen_ab_identical(rng):
     feed, stim, prof, lines = ab_feed(rng)
-    # Zero skew with A leading
+    feed.options["no_loss"] = 1
+    # Zero skew with A leading, where no accepted copy may wait
+    feed.options["no_wait_from0"] = lines.cursor
     for _ in range(40):
         lines.datagram(skew=0)
+    feed.options["no_wait_to0"] = lines.cursor
     # B ahead by more than a frame takes the lead, then zero skew with B leading
     for _ in range(4):
         lines.datagram(skew=-40, idle=40)
+    feed.options["no_wait_from1"] = lines.cursor
     for _ in range(40):
         lines.datagram(skew=0)
+    feed.options["no_wait_to1"] = lines.cursor
     # Constant skews either way
     for skew in (3, -3, 11, -11):
         for _ in range(10):
@@ -1673,6 +1698,7 @@ def gen_ab_identical(rng):
 
 def gen_ab_lead_change(rng):
     feed, stim, prof, lines = ab_feed(rng)
+    feed.options["no_loss"] = 1
     side = 1
     for _ in range(30):
         side = -side
@@ -1686,6 +1712,7 @@ def gen_ab_lead_change(rng):
 
 def gen_ab_loss(rng):
     feed, stim, prof, lines = ab_feed(rng)
+    feed.options["no_loss"] = 1
     for _ in range(300):
         lines.walk(-30, 30)
         pick = rng.randrange(100)
@@ -1702,11 +1729,13 @@ def gen_ab_loss(rng):
 
 def gen_ab_fcs_twin(rng):
     feed, stim, prof, lines = ab_feed(rng, n_types=2, update_ops=0x16)
+    feed.options["no_loss"] = 1
+    feed.options["check_state"] = 1
     # Few instruments, so that later messages read what the twins updated
     keys = sorted(feed.insts.items())[:4]
     feed.insts = dict(keys)
     for _ in range(200):
-        case = rng.randrange(6)
+        case = rng.randrange(8)
         skew = rng.choice([2, 3, 5, 8])
         if case == 0:
             # First copy errored while its twin waits in the buffer
@@ -1723,13 +1752,37 @@ def gen_ab_fcs_twin(rng):
         elif case == 4:
             # Errored first copy on line B, which leads for one datagram
             lines.datagram(fcs=(0, 1), skew=-skew)
+        elif case == 5:
+            # Line B's copy passes first and is preempted by line A's, which then ends errored
+            lines.datagram(fcs=(1, 0), skew=-rng.randrange(1, 4))
+        elif case == 6:
+            # Long messages, so that records leave before the error and are retracted
+            lines.datagram(messages=lines.long_messages(count=rng.randrange(2, 5)), fcs=(1, 0), skew=skew)
         else:
             lines.datagram(skew=skew)
     return feed, stim
 
 
+def gen_ab_fcs_single(rng):
+    """Line B alone with errored frames, add and increment rules and the state compared."""
+    feed, stim, prof, lines = ab_feed(rng, n_types=2, update_ops=0x16)
+    feed.options["lines"] = 2
+    feed.options["check_state"] = 1
+    keys = sorted(feed.insts.items())[:4]
+    feed.insts = dict(keys)
+    for _ in range(150):
+        pick = rng.randrange(10)
+        if pick < 2:
+            messages = lines.long_messages(count=rng.randrange(2, 5))
+        else:
+            messages = None
+        lines.datagram(messages=messages, lose=(1, 0), fcs=(0, int(pick < 4)), idle=rng.randrange(0, 10))
+    return feed, stim
+
+
 def gen_ab_error_burst(rng):
     feed, stim, prof, lines = ab_feed(rng)
+    feed.options["no_loss"] = 1
     for _ in range(10):
         # Line A leads and corrupts a burst at line rate, with long frames
         lines.datagram(skew=6)
@@ -1774,8 +1827,11 @@ def gen_ab_channels(rng):
 def gen_ab_line_down(rng):
     feed, stim, prof, lines = ab_feed(rng)
     limit = 400
-    stim.register(0, "IDLE_LIMIT", 0, limit)
+    # Set the limit just after the first beats on both lines, well below the limit
     lines.cursor = 40
+    lines.datagram(skew=0)
+    stim.register(60, "IDLE_LIMIT", 0, limit)
+    lines.cursor = 100
     for _ in range(20):
         lines.datagram(idle=rng.randrange(0, 40))
     # Line B goes quiet past the limit, then comes back
@@ -1794,20 +1850,56 @@ def gen_ab_line_down(rng):
     return feed, stim
 
 
-def gen_ab_overflow(rng):
+def gen_ab_idle_limit(rng):
+    """IDLE_LIMIT written below the count of idle cycles, which sets DOWN within 2 edges."""
     feed, stim, prof, lines = ab_feed(rng)
-    for _ in range(6):
-        lines.datagram(skew=4)
-    # Line A back to back with long frames, line B a few edges behind, so B's copies wait until
-    # its buffer is full
-    for _ in range(12):
-        msgs = [prof.message(length=rng.randrange(150, 180)) for _ in range(8)]
-        lines.datagram(messages=msgs, skew=4, rate=False)
-    lines.cursor += 400
-    # A frame longer than 96 beats on line B alone
-    msgs = [prof.message(length=200) for _ in range(8)]
-    lines.datagram(messages=msgs, lose=(1, 0))
-    lines.cursor += 100
+    # Line A has been idle since reset when the limit is first written
+    stim.register(0, "IDLE_LIMIT", 0, 400)
+    lines.cursor = 300
+    for _ in range(20):
+        lines.datagram(idle=rng.randrange(0, 40))
+    # A large limit, both lines quiet for longer than the next limit, then the smaller limit
+    at = lines.later() + 20
+    stim.register(at, "IDLE_LIMIT", 0, 5000)
+    at += 1000
+    stim.register(at, "IDLE_LIMIT", 0, 300)
+    lines.cursor = at + 300
+    for _ in range(20):
+        lines.datagram(idle=rng.randrange(0, 40))
+    at = lines.later() + 20
+    stim.register(at, "IDLE_LIMIT", 0, 0)
+    return feed, stim
+
+
+def gen_ab_overflow(rng):
+    """Each line's buffer filled on purpose, by frames count and by beats, and a frame of more
+    than 96 beats on each line alone."""
+    feed, stim, prof, lines = ab_feed(rng)
+    feed.options["expect_overflow"] = 1
+    edge = EdgePlacer(lines)
+    edge.channel = lines.channels[1]
+    other = lines.channels[2]
+    for busy in (0, 1):
+        for waiting_beats in (10, 60):
+            # One line sends long datagrams back to back, so the stream is never free for a play,
+            # while the other line's own datagrams of another channel wait until its buffer is full
+            t = edge.block()
+            start = t
+            for _ in range(6):
+                data = edge.sized(80)
+                edge.put(busy, start, data)
+                start += beats_of(data)
+            edge.channel, kept = other, edge.channel
+            start = t + 5
+            while start + waiting_beats < t + 6 * 80:
+                edge.put(1 - busy, start, edge.sized(waiting_beats))
+                start += waiting_beats + 10
+            edge.channel = kept
+        # A frame longer than 96 beats on the other line alone, after both buffers have drained
+        t = edge.block()
+        msgs = [prof.message(length=200) for _ in range(8)]
+        lines.cursor = t
+        lines.datagram(messages=msgs, lose=(1 - busy, busy))
     for _ in range(10):
         lines.datagram(skew=4)
     return feed, stim
@@ -1816,32 +1908,167 @@ def gen_ab_overflow(rng):
 def gen_ab_enable(rng):
     feed, stim, prof, lines = ab_feed(rng)
     feed.options["lines"] = 1
+    feed.options["no_loss"] = 1
     for _ in range(20):
         lines.datagram(skew=5)
-    # Enable line B between frames, which resyncs every channel
-    at = lines.later() + 20
-    stim.register(at, "LINE_CTRL", 0, 3)
-    lines.cursor = at + 20
+    # Enable line B in the middle of a frame, which resyncs every channel; line B's copy of that
+    # frame started while it was disabled and is ignored
+    lines.write_in_frame("LINE_CTRL", 3)
     for _ in range(30):
         lines.walk(-10, 10)
         lines.datagram(lose=(rng.randrange(8) == 0, rng.randrange(8) == 0))
-    # Line A disabled: only B's copies count
-    at = lines.later() + 20
-    stim.register(at, "LINE_CTRL", 0, 2)
-    lines.cursor = at + 20
+    # Line A disabled in mid-traffic: only B's copies count from the next first beat
+    lines.write_in_frame("LINE_CTRL", 2, skew=-2)
     for _ in range(20):
         lines.datagram(skew=-5)
     # Both again, then A alone
-    at = lines.later() + 20
-    stim.register(at, "LINE_CTRL", 0, 3)
-    lines.cursor = at + 20
+    lines.write_in_frame("LINE_CTRL", 3)
     for _ in range(20):
         lines.datagram(skew=rng.randrange(-8, 9))
-    at = lines.later() + 20
-    stim.register(at, "LINE_CTRL", 0, 1)
-    lines.cursor = at + 20
+    lines.write_in_frame("LINE_CTRL", 1)
     for _ in range(20):
         lines.datagram(skew=5)
+    return feed, stim
+
+
+class EdgePlacer:
+    """Copies of chosen lengths at chosen edges, for the boundaries of the merge rules."""
+
+    def __init__(self, lines):
+        self.lines = lines
+        self.rng = lines.rng
+        self.channel = lines.channels[0]
+
+    def number(self):
+        value = self.lines.number[self.channel]
+        self.lines.number[self.channel] = (value + 1) & 0xFFFFFFFF
+        return value
+
+    def sized(self, beats, number=None, reject=False):
+        """A datagram frame of exactly this many beats, for the channel or for no filter entry."""
+        lines = self.lines
+        header = lines.header(self.number() if number is None else number)
+        room = BEAT * beats - self.rng.randrange(1, 9) - payload_offset() - len(header)
+        messages = []
+        while room >= MIN_MSG:
+            length = min(room, self.rng.randrange(MIN_MSG, 150))
+            if room - length < MIN_MSG:
+                length = room
+            messages.append(lines.prof.message(length=length))
+            room -= length
+        payload = lines.prof.datagram(messages, remnant=room, header=header)
+        if reject:
+            dport, dst = rejected_destination(self.rng)
+        else:
+            dport, dst = CHANNEL_DESTINATION[self.channel]
+        data = build_frame(self.rng, payload, dport=dport, dst=dst)
+        assert beats_of(data) == beats, (beats_of(data), beats)
+        return data
+
+    def put(self, port, start, data, fcs=0):
+        assert start >= self.lines.free[port], (port, start, self.lines.free[port])
+        self.lines.stim.copy(port, start, data, fcs=fcs)
+        self.lines.free[port] = start + beats_of(data)
+        self.lines.beats[port] += beats_of(data)
+
+    def block(self):
+        """Start of the next block, clear of everything before it."""
+        return self.lines.later() + 300
+
+    def lead_to_a(self, t):
+        # A datagram on line A alone that ends good moves the lead to line A
+        self.put(0, t, self.sized(6))
+
+
+def gen_ab_waiting(rng):
+    """Frames placed at the edges of the rules for waiting frames."""
+    feed, stim, prof, lines = ab_feed(rng)
+    edge = EdgePlacer(lines)
+
+    # A frame of line B that starts the edge after the stream frees, while an earlier frame of
+    # line B waits for its twin to leave the stream. Line A leads, and an errored frame of line B
+    # holds the stream to u + 29. The twin is played from line A at u + 31 and leaves at u + 38,
+    # so line B's copy, which met the play, is dropped as already received at u + 40.
+    for delta in (0, 1, 2):
+        t = edge.block()
+        edge.lead_to_a(t)
+        u = t + 60
+        edge.put(1, u, edge.sized(30), fcs=1)
+        twin = edge.sized(8)
+        edge.put(0, u + 10, twin)
+        edge.put(1, u + 31, twin)
+        edge.put(1, u + 39 + delta, edge.sized(6))
+
+    # A play of line A preempted by the leading line B after its errored last beat arrived: the
+    # play starts at u + 21 with that beat, and its sequence beat would enter at u + 24
+    for offset in (22, 23, 24, 25):
+        t = edge.block()
+        edge.put(1, t, edge.sized(6))
+        u = t + 60
+        edge.put(1, u, edge.sized(20))
+        edge.put(0, u + 17, edge.sized(5), fcs=1)
+        edge.put(1, u + offset, edge.sized(8))
+    return feed, stim
+
+
+def gen_ab_edges(rng):
+    """Frames placed at the edges where the merge rules change their outcome."""
+    feed, stim, prof, lines = ab_feed(rng)
+    edge = EdgePlacer(lines)
+
+    # A leading first beat before, at and after the sequence beat of the other line's frame
+    for offset in (2, 3, 4, 5):
+        t = edge.block()
+        edge.lead_to_a(t)
+        both = edge.sized(10)
+        edge.put(1, t + 60, both)
+        edge.put(0, t + 60 + offset, both)
+
+    # A leading first beat one edge before, at and after the start of a play of line B
+    for delta in (-1, 0, 1):
+        t = edge.block()
+        edge.lead_to_a(t)
+        edge.put(0, t + 60, edge.sized(30), fcs=1)
+        edge.put(1, t + 65, edge.sized(40))
+        edge.put(0, t + 91 + delta, edge.sized(8))
+
+    # First beats of both lines one and two edges after a last beat that moves the lead
+    for delta in (0, 1):
+        t = edge.block()
+        edge.lead_to_a(t)
+        edge.put(1, t + 60, edge.sized(8))
+        both = edge.sized(6)
+        edge.put(0, t + 68 + delta, both)
+        edge.put(1, t + 68 + delta, both)
+
+    # A waiting frame whose errored last beat arrives before or at the start of its play
+    for length in (24, 25, 27, 28):
+        t = edge.block()
+        edge.put(1, t, edge.sized(30), fcs=1)
+        edge.put(0, t + 5, edge.sized(length), fcs=1)
+
+    # Frames without a channel: on both lines, waiting, playing, and runts
+    t = edge.block()
+    stray = edge.sized(8, reject=True)
+    edge.put(0, t, stray)
+    edge.put(1, t, stray)
+    t = edge.block()
+    edge.put(0, t, edge.sized(20))
+    edge.put(1, t + 5, edge.sized(8, reject=True))
+    t = edge.block()
+    edge.put(0, t, edge.sized(12))
+    edge.put(1, t + 11, edge.sized(8, reject=True))
+    t = edge.block()
+    runt = bytes(rng.randrange(256) for _ in range(rng.randrange(8, 17)))
+    edge.put(0, t, runt)
+    edge.put(1, t, runt)
+    edge.put(0, t + 20, edge.sized(12))
+    edge.put(1, t + 25, runt)
+    t = edge.block()
+    other = bytearray(edge.sized(7))
+    other[12:14] = b"\x86\xdd"
+    edge.put(0, t, bytes(other))
+    edge.put(1, t + 2, bytes(other))
     return feed, stim
 
 
@@ -1857,17 +2084,37 @@ def gen_ab_traffic(rng, count=200):
     return feed, stim
 
 
-def gen_ab_rate(rng, beats=2000):
-    """Datagrams of 16-byte messages at the 25 Gb/s line rate on both lines, with a wandering skew."""
+def gen_ab_swap(rng):
+    feed, stim = gen_ab_traffic(rng)
+    feed.options["no_loss"] = 1
+    return feed, stim
+
+
+# Largest skew of the A/B rate target, 2 us at 360 MHz
+RATE_SKEW = 720
+
+
+def gen_ab_rate(rng, beats=100000):
+    """Identical datagrams of 16-byte messages at the 25 Gb/s line rate on both lines for a number of
+    beats per line, a skew that moves between 0 and 2 us either way, and 1% independent loss."""
     feed, stim, prof, lines = ab_feed(rng, n_types=2)
     feed.types = {t: feed.types[t] for t in sorted(feed.types)[:2]}
-    while min(lines.free) < beats:
-        lines.walk(-12, 12, step=2)
+    feed.options["no_loss"] = 1
+    target = 0
+    skew = 0
+    widest = 0
+    while min(lines.beats) < beats:
+        if rng.randrange(150) == 0:
+            target = rng.randrange(-RATE_SKEW, RATE_SKEW + 1)
+        step = max(-8, min(8, target - skew))
+        # A line whose delay shrinks can only catch up while the source pauses
+        lines.cursor += max(0, max(0, -skew) - max(0, -(skew + step)), max(0, skew) - max(0, skew + step))
+        skew += step
+        widest = max(widest, abs(skew))
         msgs = [prof.message(t=rng.choice(sorted(feed.types)), length=16) for _ in range(MAX_MSGS)]
-        pick = rng.randrange(200)
-        lose = (1, 0) if pick == 0 else (0, 1) if pick == 1 else (0, 0)
-        lines.datagram(messages=msgs, lose=lose)
-    stim.ab_beats = min(lines.free)
+        lines.datagram(messages=msgs, lose=(rng.random() < 0.01, rng.random() < 0.01), skew=skew)
+    print("kw_gen: %d datagrams, %d and %d beats on lines A and B, skew up to %d cycles" %
+          (lines.datagrams, *lines.beats, widest), flush=True)
     return feed, stim
 
 
@@ -2056,13 +2303,17 @@ TESTS = {
     "ab_lead_change": gen_ab_lead_change,
     "ab_loss": gen_ab_loss,
     "ab_fcs_twin": gen_ab_fcs_twin,
+    "ab_fcs_single": gen_ab_fcs_single,
     "ab_error_burst": gen_ab_error_burst,
     "ab_channels": gen_ab_channels,
+    "ab_edges": gen_ab_edges,
+    "ab_waiting": gen_ab_waiting,
     "ab_line_down": gen_ab_line_down,
+    "ab_idle_limit": gen_ab_idle_limit,
     "ab_overflow": gen_ab_overflow,
     "ab_enable": gen_ab_enable,
     "ab_reset": gen_ab_traffic,
-    "ab_swap": gen_ab_traffic,
+    "ab_swap": gen_ab_swap,
     "ab_rate": gen_ab_rate,
 }
 

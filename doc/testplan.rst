@@ -124,13 +124,17 @@ at the edge that the generator chose, so the testbench knows each beat's capture
 port. The generator draws the datagrams once, puts each datagram's sequence number into its
 datagram header at the place that the feed option ``sequence_field`` gives (the value of
 ``SEQUENCE_FIELD``), and schedules one copy per line at the 25 Gb/s line rate, the copy of line B
-a skew after line A's, with loss and FCS errors drawn per line. The feed option ``lines`` is the
-``LINE_CTRL`` value written before the traffic.
+a skew after line A's, with loss and FCS errors drawn per line. A copy never starts before its line
+has carried the previous copy at the line rate, so a skew that shrinks faster than the source
+pauses is held back by the line. The feed option ``lines`` is the ``LINE_CTRL`` value written
+before the traffic. Register writes that a test places in mid-traffic (``LINE_CTRL`` in
+``ab_enable``) land in the middle of a long frame on both lines.
 
 After the traffic, the cycle-level merge model (``kw_merge`` in ``dv/tb/kw_merge.svh``) takes every
 frame of both ports with its capture edges, channel, sequence number and FCS flag, and the
-``LINE_CTRL``, ``RESYNC`` and ``IDLE_LIMIT`` writes, each from two edges after its response (one
-for ``IDLE_LIMIT``). It predicts which copies enter the merged stream and each beat's merged edge.
+``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response, and the
+``IDLE_LIMIT`` writes from their response edge. An ``IDLE_LIMIT`` write keeps the count of idle
+cycles, so a limit below the count sets ``DOWN`` at once. It predicts which copies enter the merged stream and each beat's merged edge.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L
@@ -144,12 +148,31 @@ over its span, with ``DOWN`` allowed to change up to two edges either side of th
 two-line run prints two more lines: the counters of each line, and the delayed frames, the longest
 wait and the records that left after a wait.
 
+Because the merge model alone decides which copies are accepted, a test also checks its
+prediction against what the specification promises for the stimulus, through feed options:
+
+* ``no_loss``: every datagram that arrived good on at least one line is accepted exactly once from
+  a good copy, and neither buffer overflows. Datagrams lost on both lines are only counted in
+  ``LOST``.
+* ``no_wait_fromN`` and ``no_wait_toN``: no copy accepted from a first beat in that stretch of the
+  stimulus waited. The stretches are identical lines with a settled lead.
+* ``expect_overflow``: at least one frame found its buffer full and one reached its 97th beat.
+* ``check_state``: the state RAM is compared word for word with a model run over the accepted
+  copies, as in ``fcs_state``.
+
+Every run also fails when a first beat falls between the data transfer of a ``LINE_CTRL`` write and
+four edges after its response, or a verdict or sequence beat of a resynced channel between the data
+transfer of a ``RESYNC`` write and four edges after its response, because the specification leaves
+the order free there. The merge model lists any other point where the specification leaves the
+order free and the stimulus reached it (the start of a play and an errored last beat one edge
+apart, a buffer release and a first beat); ``ab_fcs_twin`` reaches the first of these.
+
 Running
 -------
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 69 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 74 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -537,40 +560,62 @@ Tests
        that it takes the lead, zero skew with line B leading, and constant skews of 3 and 11
        cycles either way
      - pass-through, duplicates cut at their verdict, every record exactly L after its trigger
-       beat on the port of the accepted copy
+       beat on the port of the accepted copy. No accepted copy waits at zero skew (``no_wait``),
+       every datagram is accepted once and no buffer overflows (``no_loss``)
    * - ``ab_lead_change``
      - the skew changes sign every 2 to 6 datagrams, between 20 and 60 cycles, with small skews
        between
-     - lead changes both ways, preempted and played frames, delayed records with their waits
+     - lead changes both ways, preempted and played frames, delayed records with their waits,
+       ``no_loss``
    * - ``ab_loss``
      - a wandering skew of up to 30 cycles, 10% loss on each line, 4% on both, then 70 numbers of
        one channel lost on both lines; two seeds
-     - ``LOST`` exact, delayed frames, ``LONGEST_WAIT``
+     - ``LOST`` exact, delayed frames, ``LONGEST_WAIT``, ``no_loss``
    * - ``ab_fcs_twin``
-     - FCS errors on the first copy while its twin waits in the buffer, with the twin lost, on both
-       copies, and on the twin after the first copy was accepted, on either line; update rules
-       limited to add and increment on four instruments with state-based features
-     - a held twin played after an errored first copy, ending good and errored; mark clearing
+     - FCS errors on the first copy while its twin waits in the buffer, with the twin lost, with
+       the twin preempted by the errored copy of the leading line, on both copies, and on the twin
+       after the first copy was accepted, on either line; long messages so that records leave
+       before the error; update rules limited to load, add and increment on four instruments with
+       state-based features; two seeds
+     - a held twin played after an errored first copy, ending good and errored; mark clearing;
+       the state RAM word for word (``check_state``), ``no_loss``. Seed 1 is a known issue: a
+       play of line A whose errored last beat had arrived is preempted by line B and then played
+       again
+   * - ``ab_fcs_single``
+     - line B alone (``LINE_CTRL`` = 2) with errored frames, long messages, and load, add and
+       increment rules on four instruments
+     - line B alone as the single-line engine, the state RAM word for word after errored frames
    * - ``ab_error_burst``
      - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
-     - no overflow and no loss on line B
+     - no overflow and no loss (``no_loss``). Known issue: the lead never leaves line A, every
+       datagram crosses the stream twice and both buffers overflow, and line B's copy passes
+       through while its line's earlier copy still waits (see ``ab_waiting``)
    * - ``ab_channels``
      - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
        older than the window, copies inside the window sent again, and a sequence reset of one
        channel before and after a ``RESYNC`` write
      - new, duplicate and stale on each line, wrap, seeding after ``RESYNC``, ``NEWEST``
    * - ``ab_line_down``
-     - ``IDLE_LIMIT`` of 400 cycles, line B quiet past the limit and back, then line A, then both
+     - ``IDLE_LIMIT`` of 400 cycles written just after the first beats on both lines, line B quiet
+       past the limit and back, then line A, then both
      - ``DOWN_A``, ``DOWN_B``, ``LINE_DOWN_A`` and ``LINE_DOWN_B`` in ``IRQ_STATUS`` and on
        ``irq``, RW1C of each
+   * - ``ab_idle_limit``
+     - ``IDLE_LIMIT`` of 400 written while line A has been idle since reset, then a limit of 5,000,
+       1,000 quiet cycles on both lines and a limit of 300
+     - a limit written below the count sets ``DOWN`` within 2 edges. Known issue: ``DOWN_A`` stays
+       clear after the first write
    * - ``ab_overflow``
-     - line A sends long frames back to back a few cycles ahead of line B, so that line B's
-       copies wait until its buffer is full, then a frame of more than 96 beats on line B alone
-     - ``OVERFLOW`` at a first beat and at the 97th beat
+     - one line sends 80-beat datagrams back to back while the other line's own datagrams of
+       another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in
+       turn; then a frame of more than 96 beats on each line alone
+     - ``OVERFLOW`` at a first beat for frame places and for beats, and at the 97th beat, on both
+       lines (``expect_overflow``); delayed plays of the frames that were kept
    * - ``ab_enable``
-     - line A alone, both lines enabled between frames (which resyncs every channel), line B
-       alone, both again, line A alone
-     - single-line and dual-line frames on both lines, resync by ``LINE_CTRL``
+     - line A alone; line B enabled, line A disabled, both enabled and line B disabled, each write
+       in the middle of a frame on both lines
+     - single-line and dual-line frames on both lines, resync by ``LINE_CTRL``, a frame finished
+       under the enables sampled at its first beat, ``no_loss``
    * - ``ab_reset``
      - reset with a frame in progress on both lines; a frame on each line and an ``ID`` read in
        the first cycle after reset; the second-line registers at their reset values; then both
@@ -579,11 +624,32 @@ Tests
    * - ``ab_swap``
      - 20 swaps, a fresh model every eighth, under two-line traffic with wandering skew, loss and
        FCS errors
-     - swap token on the first message accepted in the merged stream
+     - swap token on the first message accepted in the merged stream, ``no_loss``
+   * - ``ab_edges``
+     - frames placed at exact edges: a leading first beat 2 to 5 edges after the other line's
+       first beat (its sequence beat is the fourth), a leading first beat one edge before, at and
+       after the start of a play, first beats of both lines one and two edges after a last beat
+       that moves the lead, a waiting frame whose errored last beat arrives 3 and 2 edges before,
+       at and 1 edge after the start of its play, and frames without a channel on both lines,
+       waiting, playing and as runts
+     - preemption up to the sequence beat and not at the verdict, a play preempted before its
+       first beat (not counted in ``LINE_CUT``) and after it, the lead from two edges after its
+       last beat, rule 7 of the merge, rule 6 for waiting and playing frames
+   * - ``ab_waiting``
+     - frames placed at exact edges: a frame of line B that starts 0, 1 and 2 edges after the
+       stream frees while an earlier frame of line B waits for its twin to leave, and a play of
+       line A preempted by the leading line B 1, 2 and 3 edges after its errored last beat arrived
+       (and once at its verdict edge)
+     - a first beat waits behind its line's waiting frame until that frame is dropped as already
+       received; a preempted play whose errored last beat has arrived is dropped. Known issue: the
+       RTL passes the frame of line B through at 0 edges, and plays the preempted errored frame
+       again
    * - ``ab_rate``
-     - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, skew wandering
-       within 12 cycles, 0.5% loss on each line; 4,000 beats per line in CI
-     - prints the delayed frames and the longest wait
+     - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
+       moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams
+       between 2 us (720 cycles) either way, 1% independent loss on each line; 4,000 beats per
+       line in CI and 100,000 in ``make targets``
+     - prints the delayed frames and the longest wait, ``no_loss``
 
 Targets
 -------
@@ -611,7 +677,7 @@ Targets
      - ``retract``
      - every errored frame
      - as in CI
-   * - Delayed frames with two lines at the line rate
+   * - A/B rate: identical lines at the line rate, skew up to 2 us, 1% loss per line
      - ``ab_rate``
      - 4,000 beats per line
      - 100,000 beats per line
@@ -753,11 +819,17 @@ from the log copies that the scoreboard found missing. Nothing is sampled inside
      - record kind, action and context id on ``m_dec``
      - monitor, each record
    * - ``cg_line_verdict``
-     - each line crossed with not judged, new, duplicate and stale
+     - each line crossed with no channel, new, duplicate and stale (a waiting copy dropped for an
+       already received number counts with its verdict)
      - merge model, each dual-line frame
    * - ``cg_line_merge``
-     - each line crossed with pass-through, played, preempted, delayed and overflow
+     - each line crossed with pass-through, played, preempted, cut at its verdict, delayed and
+       overflow
      - merge model, each dual-line frame
+   * - ``cg_line_drop``
+     - each line crossed with a full buffer at the first beat, the 97th beat, an already received
+       number while waiting, and an errored last beat while waiting
+     - merge model, each dual-line frame dropped other than at its verdict
    * - ``cg_lead_change``
      - lead moved to line A, to line B
      - merge model, each edge

@@ -7,6 +7,13 @@ typedef enum int {
   MERGE_STALE
 } kw_merge_verdict_e;
 
+// Outcome at its port of the frame that carried a line's latest sequence beat
+typedef enum int {
+  MERGE_OPEN,
+  MERGE_GOOD,
+  MERGE_ERRORED
+} kw_merge_outcome_e;
+
 typedef enum int {
   MERGE_ARRIVING,
   MERGE_IGNORED,
@@ -196,6 +203,8 @@ class kw_merge;
   kw_merge_frame         open_new              [$];
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
+  kw_merge_outcome_e     note_outcome          [2];
+  bit                    lead_before;
   longint                idle_start            [2];
   bit                    lead_next;
   bit                    claimed               [2];
@@ -237,6 +246,7 @@ class kw_merge;
       pending[l].delete();
       note_channel[l] = -1;
       note_number[l] = 0;
+      note_outcome[l] = MERGE_OPEN;
       claimed[l] = 0;
       idle_start[l] = at;
       down_edge[l] = -1;
@@ -251,6 +261,7 @@ class kw_merge;
     end
     lead = 0;
     lead_next = 0;
+    lead_before = 0;
     lead_moves = 0;
     down = 2'b00;
     longest_wait = 0;
@@ -735,7 +746,16 @@ class kw_merge;
     bit            claims  [2];
 
     apply_settings();
+    lead_before = lead;
     lead = lead_next;
+
+    // Lead rule 2: both lines' latest sequence beats carry one number, errored on the leading line
+    // and good on the other, as known at the last edge
+    if (note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
+        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD) begin
+      lead_next = !lead;
+      lead_moves++;
+    end
 
     // Waiting frames dropped at this edge: number received, errored last beat
     drop_received();
@@ -748,18 +768,30 @@ class kw_merge;
       i--;
     end
 
-    // Play the oldest waiting frame; it goes ahead of a first beat at this edge
-    waiting.sort() with (item.first_edge() * 2 + (item.line != 32'(lead)));
-    if (holder == null && waiting.size() > 0 && holder_last <= now - play_gap &&
-        waiting[0].first_edge() + play_delay <= now) begin
+    // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
+    // it goes ahead of a first beat at this edge
+    if (holder == null && holder_last <= now - play_gap) begin
       kw_merge_frame frame;
 
-      frame = waiting[0];
-      if (frame.fcs_error && frame.last_edge() < now) begin
-        note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));
+      frame = null;
+      for (int k = 0; k < 2 && frame == null; k++) begin
+        kw_merge_frame oldest;
+        int unsigned   l;
+
+        l = k == 0 ? 32'(lead_before) : 32'(!lead_before);
+        oldest = null;
+        foreach (waiting[i]) begin
+          if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
+        end
+        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
       end
-      frame.played = 1;
-      take_stream(frame, MERGE_PLAYING);
+      if (frame != null) begin
+        if (frame.fcs_error && frame.last_edge() < now) begin
+          note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));
+        end
+        frame.played = 1;
+        take_stream(frame, MERGE_PLAYING);
+      end
     end
 
     // Port side: first beats, lead notes, frames without a number, overlong frames
@@ -780,6 +812,10 @@ class kw_merge;
           frame.newer_note = is_newer(frame.channel, frame.number);
           note_channel[l] = frame.channel;
           note_number[l] = frame.number;
+          note_outcome[l] = MERGE_OPEN;
+        end
+        if (frame.numbered() && i == int'(frame.beats()) - 1) begin
+          note_outcome[l] = frame.fcs_error ? MERGE_ERRORED : MERGE_GOOD;
         end
         if (!frame.numbered() && frame.unnumbered_edge() == now && frame.state == MERGE_WAITING) begin
           drop_at(frame, now + 1);
@@ -798,6 +834,7 @@ class kw_merge;
     end
     if (claims[0] != claims[1]) begin
       if (lead_next != claims[1]) lead_moves++;
+      if (lead_next != lead && lead_next != claims[1]) note_free("lead rules 1 and 2 disagree");
       lead_next = claims[1];
     end
     for (int l = 0; l < 2; l++) begin

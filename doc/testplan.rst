@@ -578,18 +578,16 @@ Tests
        before the error; update rules limited to load, add and increment on four instruments with
        state-based features; two seeds
      - a held twin played after an errored first copy, ending good and errored; mark clearing;
-       the state RAM word for word (``check_state``), ``no_loss``. Seed 1 is a known issue: a
-       play of line A whose errored last beat had arrived is preempted by line B and then played
-       again
+       the state RAM word for word (``check_state``), ``no_loss``; the lead moving off a line
+       whose copy ended errored
    * - ``ab_fcs_single``
      - line B alone (``LINE_CTRL`` = 2) with errored frames, long messages, and load, add and
        increment rules on four instruments
      - line B alone as the single-line engine, the state RAM word for word after errored frames
    * - ``ab_error_burst``
      - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
-     - no overflow and no loss (``no_loss``). Known issue: the lead never leaves line A, every
-       datagram crosses the stream twice and both buffers overflow, and line B's copy passes
-       through while its line's earlier copy still waits (see ``ab_waiting``)
+     - no overflow and no loss (``no_loss``), the lead moving to line B while line A's copies end
+       errored
    * - ``ab_channels``
      - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
        older than the window, copies inside the window sent again, and a sequence reset of one
@@ -641,9 +639,7 @@ Tests
        line A preempted by the leading line B 1, 2 and 3 edges after its errored last beat arrived
        (and once at its verdict edge)
      - a first beat waits behind its line's waiting frame until that frame is dropped as already
-       received; a preempted play whose errored last beat has arrived is dropped. Known issue: the
-       RTL passes the frame of line B through at 0 edges, and plays the preempted errored frame
-       again
+       received; a preempted play whose errored last beat has arrived is dropped the edge after
    * - ``ab_rate``
      - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
        moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams

@@ -7,6 +7,13 @@ typedef enum int {
   MERGE_STALE
 } kw_merge_verdict_e;
 
+// Outcome at its port of the frame that carried a line's latest sequence beat
+typedef enum int {
+  MERGE_OPEN,
+  MERGE_GOOD,
+  MERGE_ERRORED
+} kw_merge_outcome_e;
+
 typedef enum int {
   MERGE_ARRIVING,
   MERGE_IGNORED,
@@ -190,8 +197,14 @@ class kw_merge;
   kw_merge_frame         line_frame            [2];
   kw_merge_frame         held                  [2]   [$];
   kw_merge_frame         waiting               [$];
+  // Buffered frames of each line from the oldest that may still count, and copies judged new
+  // that have not left the stream
+  kw_merge_frame         ring                  [2]   [$];
+  kw_merge_frame         open_new              [$];
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
+  kw_merge_outcome_e     note_outcome          [2];
+  bit                    lead_before;
   longint                idle_start            [2];
   bit                    lead_next;
   bit                    claimed               [2];
@@ -225,12 +238,15 @@ class kw_merge;
     holder = null;
     holder_last = at - 64;
     waiting.delete();
+    open_new.delete();
     for (int l = 0; l < 2; l++) begin
       line_frame[l] = null;
+      ring[l].delete();
       held[l].delete();
       pending[l].delete();
       note_channel[l] = -1;
       note_number[l] = 0;
+      note_outcome[l] = MERGE_OPEN;
       claimed[l] = 0;
       idle_start[l] = at;
       down_edge[l] = -1;
@@ -245,6 +261,7 @@ class kw_merge;
     end
     lead = 0;
     lead_next = 0;
+    lead_before = 0;
     lead_moves = 0;
     down = 2'b00;
     longest_wait = 0;
@@ -381,6 +398,7 @@ class kw_merge;
     end
     case (frame.verdict)
       MERGE_NEW: begin
+        open_new.push_back(frame);
         counters[frame.line][MERGE_ACCEPTED]++;
         if (frame.played) begin
           frame.delayed = 1;
@@ -430,21 +448,27 @@ class kw_merge;
                           output int unsigned beat_count);
     bit counting;
 
+    // Forget frames at the front that are released for certain in both views
+    while (ring[line].size() > 0 && ring[line][0].release_low >= 0 && now > ring[line][0].release_low &&
+           now >= ring[line][0].release_high + 2) begin
+      void'(ring[line].pop_front());
+    end
+
     frame_count = 0;
     beat_count = 0;
     counting = 0;
-    foreach (frames[i]) begin
+    foreach (ring[line][i]) begin
       kw_merge_frame frame;
-      bit            held;
+      bit            kept;
 
-      frame = frames[i];
-      if (frame.line != line || !frame.buffered || frame.first_edge() >= now) continue;
+      frame = ring[line][i];
+      if (frame.first_edge() >= now) continue;
 
       // Released for certain two edges after its release, never at or before it
-      if (frame.release_low < 0) held = 1;
-      else if (late) held = now < frame.release_high + 2;
-      else held = now <= frame.release_low;
-      if (held) counting = 1;
+      if (frame.release_low < 0) kept = 1;
+      else if (late) kept = now < frame.release_high + 2;
+      else kept = now <= frame.release_low;
+      if (kept) counting = 1;
       if (!counting) continue;
       frame_count++;
       beat_count += frame.stored_beats(frame_beats);
@@ -487,6 +511,7 @@ class kw_merge;
     end
     if (!frame.dual) begin
       frame.buffered = 1;
+      ring[l].push_back(frame);
       candidate = 1;
       return;
     end
@@ -504,6 +529,7 @@ class kw_merge;
       return;
     end
     held[l].push_back(frame);
+    ring[l].push_back(frame);
     frame.buffered = 1;
     candidate = 1;
   endfunction
@@ -652,12 +678,8 @@ class kw_merge;
         enable = enable_value[i];
       end
     end
-    foreach (limit_edge[i]) begin
-      if (limit_edge[i] == now) begin
-        idle_limit = limit_value[i];
-        idle_start = '{now, now};
-      end
-    end
+    // A new limit keeps the count, so a limit below it sets DOWN at once
+    foreach (limit_edge[i]) if (limit_edge[i] == now) idle_limit = limit_value[i];
     foreach (resync_edge[i]) begin
       if (resync_edge[i] == now) begin
         foreach (seeded[c]) if (resync_mask[i][c]) seeded[c] = 0;
@@ -669,6 +691,12 @@ class kw_merge;
   // Waiting copies whose number is already received, dropped at the next edge. Called before the
   // holder's beat of this edge, so the window holds the verdicts up to the next edge minus one.
   function void find_received();
+    for (int k = 0; k < open_new.size(); k++) begin
+      if (open_new[k].end_merged >= 0 && open_new[k].end_merged < now) begin
+        open_new.delete(k);
+        k--;
+      end
+    end
     foreach (waiting[i]) begin
       kw_merge_frame frame;
       int            c;
@@ -683,11 +711,8 @@ class kw_merge;
       d = distance(c, frame.number);
       if (d > -int'(window) && !(d <= 0 && marks[c][-d])) continue;
       blocked = 0;
-      foreach (frames[k]) begin
-        if (frames[k].verdict == MERGE_NEW && frames[k].channel == c && frames[k].number == frame.number &&
-            (frames[k].end_merged < 0 || frames[k].end_merged >= now)) begin
-          blocked = 1;
-        end
+      foreach (open_new[k]) begin
+        if (open_new[k].channel == c && open_new[k].number == frame.number) blocked = 1;
       end
       if (!blocked) frame.drop_due = now + 1;
     end
@@ -721,7 +746,16 @@ class kw_merge;
     bit            claims  [2];
 
     apply_settings();
+    lead_before = lead;
     lead = lead_next;
+
+    // Lead rule 2: both lines' latest sequence beats carry one number, errored on the leading line
+    // and good on the other, as known at the last edge
+    if (note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
+        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD) begin
+      lead_next = !lead;
+      lead_moves++;
+    end
 
     // Waiting frames dropped at this edge: number received, errored last beat
     drop_received();
@@ -734,18 +768,30 @@ class kw_merge;
       i--;
     end
 
-    // Play the oldest waiting frame; it goes ahead of a first beat at this edge
-    waiting.sort() with (item.first_edge() * 2 + (item.line != 32'(lead)));
-    if (holder == null && waiting.size() > 0 && holder_last <= now - play_gap &&
-        waiting[0].first_edge() + play_delay <= now) begin
+    // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
+    // it goes ahead of a first beat at this edge
+    if (holder == null && holder_last <= now - play_gap) begin
       kw_merge_frame frame;
 
-      frame = waiting[0];
-      if (frame.fcs_error && frame.last_edge() < now) begin
-        note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));
+      frame = null;
+      for (int k = 0; k < 2 && frame == null; k++) begin
+        kw_merge_frame oldest;
+        int unsigned   l;
+
+        l = k == 0 ? 32'(lead_before) : 32'(!lead_before);
+        oldest = null;
+        foreach (waiting[i]) begin
+          if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
+        end
+        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
       end
-      frame.played = 1;
-      take_stream(frame, MERGE_PLAYING);
+      if (frame != null) begin
+        if (frame.fcs_error && frame.last_edge() < now) begin
+          note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));
+        end
+        frame.played = 1;
+        take_stream(frame, MERGE_PLAYING);
+      end
     end
 
     // Port side: first beats, lead notes, frames without a number, overlong frames
@@ -766,6 +812,10 @@ class kw_merge;
           frame.newer_note = is_newer(frame.channel, frame.number);
           note_channel[l] = frame.channel;
           note_number[l] = frame.number;
+          note_outcome[l] = MERGE_OPEN;
+        end
+        if (frame.numbered() && i == int'(frame.beats()) - 1) begin
+          note_outcome[l] = frame.fcs_error ? MERGE_ERRORED : MERGE_GOOD;
         end
         if (!frame.numbered() && frame.unnumbered_edge() == now && frame.state == MERGE_WAITING) begin
           drop_at(frame, now + 1);
@@ -784,6 +834,7 @@ class kw_merge;
     end
     if (claims[0] != claims[1]) begin
       if (lead_next != claims[1]) lead_moves++;
+      if (lead_next != lead && lead_next != claims[1]) note_free("lead rules 1 and 2 disagree");
       lead_next = claims[1];
     end
     for (int l = 0; l < 2; l++) begin

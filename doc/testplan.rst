@@ -1235,6 +1235,225 @@ with layouts and simulations. It proved all 90 properties and reached all 15 cov
      - 29 properties proved (k-induction, depth 12), 3 cover points reached
      - 26 s, 46 s
 
+Line arbiter proofs
+~~~~~~~~~~~~~~~~~~~
+
+Two more proofs cover ``kw_arbiter`` at the proof build, where a channel's window has W = 8
+marks, each line buffer holds 32 beats in 2 entries (32 beats is also the longest frame that a
+buffer takes) and the filter has one entry, so there is one channel. Both are k-inductions from
+reset, not bounded proofs: a property that they prove holds on runs of any length under their
+assumptions. Their harnesses instantiate the unit instead of binding into ``kw_top``. As in the
+other proofs, ``rst_n`` is low in the first cycle and free afterwards, and the settings from
+``kw_csr`` (line enables, sequence field, resync) are free at every edge.
+
+``arbiter_window`` keeps ``kw_arbiter_window`` alone, with every input free within the
+assumptions below. Its harness chooses one channel and one 32-bit number at the first step and
+follows that channel's window by the verdict table of the specification, with each verdict
+applied at the edge after its verdict edge and a resync at that edge winning over it. The number
+is held from its verdict new until it leaves the window, the copy accepted with it ends with an
+FCS error (which clears its mark) or its channel is unseeded. A second verdict new while it is
+held fails ``new_at_most_once``. Because the number and the channel are free, this covers every
+number of every channel.
+
+``arbiter`` keeps ``kw_arbiter`` with both line units, their buffers and their sequence field
+readers. Its cut points free the three verdict outputs of the window, the window's checks of
+waiting copies, the lead and the play order between the lines. A freed net only adds behaviour,
+so the proof holds for any lead, any choice between waiting frames of the two lines and any drop
+of a waiting copy as already received. The one constraint on the freed verdicts, exactly one
+verdict for each judged sequence beat, is proved by ``arbiter_window``. The harness numbers the
+frames at each port by their first beats and the beats of each frame from 0, and notes which
+frame each buffer entry was allocated to. One buffer address, chosen at the first step, keeps
+the frame and beat written to it, so a beat played from that address is named by what was
+written there. A beat played from any other address is named by its player's entry and count,
+and is checked in the runs where its address is the chosen one. Every merged beat thus has a
+line, a frame of that line and a beat number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Statement
+   * - ``new_at_most_once``
+     - arbiter_window
+     - a number inside a channel's window is judged new at most once, unless the copy accepted
+       with it ends with an FCS error or the channel is unseeded in between
+   * - ``window_one_verdict``
+     - arbiter_window
+     - each judged sequence beat gets exactly one verdict
+   * - ``merged_one_start``
+     - arbiter
+     - at most one frame enters the merged stream at an edge, by pass-through, preemption or play
+   * - ``merged_beat_named``
+     - arbiter
+     - a merged beat is the beat (data, first and last flags) of the port or player that the
+       arbiter selects
+   * - ``merged_beat_in_frame``
+     - arbiter
+     - a merged first beat is beat 0 of its frame, and every later merged beat is the next beat
+       of the same frame of the same line
+   * - ``merged_tag_steps``
+     - arbiter
+     - the merged tag steps with every merged first beat, and the frame tag follows it
+   * - ``merged_status_in_order``, ``merged_status_once``
+     - arbiter
+     - the merged frame status gives one start and then one finish per merged frame, and never a
+       start while another frame's status is open
+   * - ``merged_status_of_latest``, ``merged_status_tag_kept``, ``merged_finish_after_beat``
+     - arbiter
+     - the status names the latest merged frame, and its finish keeps the tag of its start and
+       follows a merged beat
+
+Together, ``merged_one_start``, ``merged_beat_named``, ``merged_beat_in_frame`` and the status
+properties state that the merged stream never takes beats of two frames in one cycle, and that a
+merged frame carries the beats of one frame of one line, in order, each once.
+
+``arbiter_window`` assumes the following of the inputs that ``kw_arbiter`` drives, and
+``arbiter`` proves each assumption.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption of arbiter_window
+     - Property of arbiter
+   * - verdicts never fall in two cycles in a row
+     - ``window_judge_apart``
+   * - a number judged with the window candidates registered in the cycle before (a number
+       completed a beat early) was already there in that cycle, and no verdict fell two cycles
+       before
+     - ``window_early_number``, ``window_early_apart``
+   * - a mark clear comes only while the latest verdict is new, and names the latest judged
+       number
+     - ``window_clear_after_new``, ``window_clear_number``
+
+``arbiter`` assumes of each line what ``kw_ingress`` presents: the first beat flag is high
+exactly outside a frame, the payload starts once per frame at beat 2 or later, the verdict and
+channel are final from the beat after the payload start, the channel is a filter entry, the
+payload ends once between its start and the last beat, and the frame status follows the first
+and last beats by one cycle with the FCS flag only on the finish.
+
+The inductions need the invariants below. Each is proved with the properties that it supports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Proof
+     - Statement
+   * - ``window_follows_verdicts``, ``window_pending_verdict``
+     - arbiter_window
+     - the seeded bit and newest number of the window, and its registered verdict, are those of
+       the verdict table
+   * - ``window_held_marked``
+     - arbiter_window
+     - a held number inside the window keeps its mark, unless its own verdict is still pending
+   * - ``window_latest_inside``
+     - arbiter_window
+     - the latest number, when judged new, stays inside its window until the next verdict, so a
+       clear never reaches the mark of another number
+   * - ``line_player_holds``, ``line_player_entry``, ``line_player_count``
+     - arbiter
+     - a line plays exactly while the merge holder is its play, from a held entry in the stream,
+       and never past the beats written
+   * - ``line_port_count``, ``line_port_entry``, ``line_entry_sizes``
+     - arbiter
+     - each line counts the beats of the frame at its port as the harness does, writes them into
+       its entry up to the longest size, and notes a sequence beat at beat 3 or later
+   * - ``line_ring``
+     - arbiter
+     - held entries lie in the ring between head and tail, and the registered room for a frame
+       holds unless a frame was allocated in the cycle before
+   * - ``line_buffer_shadow``, ``line_buffer_ranges``
+     - arbiter
+     - every written beat of a held entry is the beat of its frame at its offset, and held entries
+       lie one after the other behind the write pointer
+   * - ``line_buffer_writer``, ``line_buffer_reader``
+     - arbiter
+     - the write pointer follows the beats written for the frame at the port with room for the
+       rest of that frame, and the player reads on from its entry's first beat
+   * - ``line_sequence_reader``
+     - arbiter
+     - the sequence field reader keeps its bytes within 8 of the last one, and a complete number
+       not yet passed had its last byte in the beat before
+   * - ``holder_single_passes``, ``holder_play_first``
+     - arbiter
+     - a single-line frame is never played or judged, and a play holds the stream from the cycle
+       of its first beat
+   * - ``holder_frame_open``, ``merged_seen_before``
+     - arbiter
+     - the open merged frame is the holder's frame up to its latest beat, and nothing holds or
+       waits before the first merged beat
+   * - ``status_follows_holder``, ``status_done_after_holder``
+     - arbiter
+     - the merged frame status is open exactly while a frame that shows it holds the stream or
+       waits for its finish
+   * - ``holder_judged_once``, ``holder_judged_latest``
+     - arbiter
+     - a frame judged new has its sequence beat behind it and holds the stream with the latest
+       verdict
+
+The cover tasks reach, in ``arbiter_window``, a verdict new, a duplicate and a window wrap
+(another number judged new at the mark position of the chosen number after that number left the
+window), and, in ``arbiter``, each verdict, a preemption, a play, a mark clear and the last beat
+of a played frame of 32 beats (at step 35 of 40). The ``arbiter`` harness reaches these signals
+by name: the merge and frame status registers of ``kw_arbiter`` (the ``holder_`` registers,
+``single_pass_q``, ``judged_pass_q``, ``pass_line_q``, ``dual_start_q``, ``play_finish_q``,
+``tag_q``, ``frame_tag_q``, ``judged_channel_q``, ``judged_number_q``), its nets ``take``,
+``play_start``, ``merged_line``, ``merged_play``, ``play_beat``, ``space_ok``, ``judge``,
+``judge_early``, ``judge_number``, ``clear`` and the three verdicts, and the ring, port, player,
+entry and buffer signals of each ``kw_arbiter_line`` and of its ``kw_arbiter_sequence``. The
+``arbiter_window`` harness reads the window's verdict and window registers. A rename of any of
+them must be followed in ``dv/formal/``.
+
+Every property, invariant and assumption of the two proofs is also a concurrent SVA property
+(``a_`` and the same name) in ``kw_props_arbiter``, which ``dv/formal/kw_props_arbiter.sv`` binds
+into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
+every number judged new, by mark position, for every channel at once, and
+``a_line_buffer_shadow`` shadows every buffer address.
+
+.. list-table:: Results of the arbiter proofs with ``make formal`` (three jobs, shared machine)
+   :header-rows: 1
+
+   * - Proof
+     - Result on this RTL
+     - Time (prove, cover)
+   * - ``arbiter_window``
+     - 6 properties proved (k-induction, depth 4) under the assumptions above, 3 cover points
+       reached
+     - 1 s, 1 s
+   * - ``arbiter``
+     - FAILED: counterexample of ``line_player_entry`` at step 3, the other 33 properties
+       undecided; 7 cover points reached
+     - 4 s, 37 s
+
+``arbiter`` fails on this RTL because ``kw_arbiter_line`` can start to play a waiting frame at the
+edge at which it drops that frame, and then plays it from a released entry. The oldest waiting
+frame is chosen without the two drops of that edge that come from the line's enable and from
+the frame at the port reaching the longest size. The counterexample takes 3 cycles: with both
+lines enabled, a one-beat frame of line B passes and a frame of line A starts in the same cycle,
+so line A's frame waits; at the next edge the line enables are cleared while the stream is free,
+and line A's frame is released and starts to play at once. The same happens to a waiting frame
+whose 33rd beat arrives at the edge at which its play starts, with both lines enabled throughout
+(a separate cover run, with both lines enabled and a beat on each line in every cycle, reached it
+at step 34). Its entry can then be allocated to the next frame of its
+line while it plays. With both conditions added to the search for the oldest waiting frame in a
+copy of ``kw_arbiter_line``, all 34 properties of ``arbiter`` were proved (k-induction, depth 6)
+in 23 s and its cover task passed in 39 s. This is a known issue until the RTL is changed.
+
+The proofs leave out the following:
+
+* The proof build has one channel, so the choice of a channel's window is not exercised. In
+  simulation, ``kw_props_arbiter`` checks every channel.
+* At the proof build a line buffer holds one frame at a time, because a frame is allocated only
+  when 32 beats, the whole buffer, are free. Two frames waiting in one line, and the play order
+  between them, are therefore not reached.
+* Whether a copy that the verdict table calls new is judged new is not covered. The window proof
+  shows that no number is judged new twice while held, and that the window update follows the
+  table.
+* The data of a played beat is not compared with the beat written. A merged beat is named by its
+  line, frame and beat number.
+* Counters, idle timers, ``LOST``, ``LONGEST_WAIT`` and the lead rule are not covered.
+
 Mutants
 -------
 

@@ -20,11 +20,6 @@ module kw_fv_arbiter
 
   `include "kw_types.svh"
 
-  localparam int unsigned NumberWidth = 32;
-  localparam int unsigned Window = CFG.sequence_window;
-
-  typedef logic signed [NumberWidth-1:0] distance_t;
-
   input logic clk;
   input logic rst_n;
 
@@ -40,6 +35,24 @@ module kw_fv_arbiter
 
   // Settings from kw_csr, free at every edge
   input acfg_t acfg;
+
+  localparam int unsigned NumberWidth = 32;
+  localparam int unsigned Frames = CFG.line_buffer_frames;
+  localparam int unsigned EntryWidth = kw_idx_w(Frames);
+  localparam int unsigned RingWidth = EntryWidth + 1;
+  localparam int unsigned IndexWidth = 7;
+  localparam int unsigned RelativeWidth = 10;
+  localparam int unsigned FrameCountWidth = 3;
+  localparam int unsigned FrameBeats = CFG.line_buffer_beats < 96 ? CFG.line_buffer_beats : 96;
+  localparam int unsigned Depth = CFG.line_buffer_beats;
+  localparam int unsigned AddressWidth = kw_idx_w(Depth);
+  localparam int unsigned FillWidth = AddressWidth + 1;
+
+  typedef logic signed [RelativeWidth-1:0] relative_t;
+  typedef logic [FrameCountWidth-1:0] frame_count_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [AddressWidth-1:0] address_t;
+  typedef logic [FillWidth-1:0] fill_t;
 
   kw_fv_reset u_reset (
       .clk  (clk),
@@ -93,6 +106,10 @@ module kw_fv_arbiter
 
   // Restrict each line to what kw_ingress can present. Every assumption below is a property of
   // kw_ingress: its first beat flag, payload start, verdict, channel, payload end and frame status.
+  logic [Lines-1:0]      in_frame;
+  logic [Lines-1:0][1:0] beats;
+  logic [Lines-1:0]      started;
+
   for (genvar l = 0; l < Lines; l++) begin : g_line
     beat_t                            beat;
     beat_end_t                        beat_end;
@@ -110,6 +127,9 @@ module kw_fv_arbiter
     assign beat = line_beat[l];
     assign beat_end = line_end[l];
     assign frame = line_frame[l];
+    assign in_frame[l] = in_frame_q;
+    assign beats[l] = beats_q;
+    assign started[l] = started_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -195,17 +215,181 @@ module kw_fv_arbiter
     );
   end
 
-  // Follow the merged beats and the merged frame status
-  logic                merged_last_q;
-  logic                beats_open_q;
-  logic                merged_seen_q;
-  logic [TagWidth-1:0] merged_tag_q;
-  logic                status_open_q;
-  logic                status_done_q;
-  logic [TagWidth-1:0] status_tag_q;
-  logic                merged_first;
+  // The cut points of arbiter.sby free the verdicts of kw_arbiter_window. Every judged sequence
+  // beat still gets exactly one verdict, which the window proof asserts as window_one_verdict.
+  logic [2:0] verdict;
+
+  assign verdict = {u_arbiter.verdict_new, u_arbiter.verdict_duplicate, u_arbiter.verdict_stale};
+
+  kw_fv_assume assume_one_verdict (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds ((verdict & (verdict - 1'b1)) == '0 && u_arbiter.judge == (verdict != '0))
+  );
+
+  // Arbiter and line unit state that the properties read
+  logic                                  holder;
+  logic                                  holder_line;
+  logic                                  holder_play;
+  logic                                  holder_single;
+  logic                                  holder_judged;
+  logic                                  holder_merged;
+  logic                                  merged_line;
+  logic                                  merged_play;
+  logic      [Lines-1:0]                 take;
+  logic      [Lines-1:0]                 play_start;
+  logic      [Lines-1:0]                 allocate;
+  logic      [Lines-1:0][EntryWidth-1:0] tail_entry;
+  logic      [Lines-1:0][ RingWidth-1:0] head;
+  logic      [Lines-1:0][ RingWidth-1:0] tail;
+  logic      [Lines-1:0]                 space_ok;
+  logic      [Lines-1:0][    Frames-1:0] held;
+  logic      [Lines-1:0][    Frames-1:0] stream;
+  index_t    [Lines-1:0][    Frames-1:0] written;
+  logic      [Lines-1:0][    Frames-1:0] numbered;
+  logic      [Lines-1:0][    Frames-1:0] overlong;
+  index_t    [Lines-1:0][    Frames-1:0] sequence_index;
+  logic      [Lines-1:0]                 port_entry_valid;
+  logic      [Lines-1:0][EntryWidth-1:0] port_entry;
+  index_t    [Lines-1:0]                 port_index;
+  logic      [Lines-1:0]                 play;
+  logic      [Lines-1:0][EntryWidth-1:0] play_entry;
+  index_t    [Lines-1:0]                 play_count;
+  logic      [Lines-1:0]                 out_valid;
+  index_t    [Lines-1:0]                 out_index;
+  logic      [Lines-1:0]                 sequence_passed;
+  logic      [Lines-1:0]                 sequence_started;
+  logic      [Lines-1:0]                 sequence_complete;
+  relative_t [Lines-1:0]                 last_offset;
+  relative_t [Lines-1:0]                 last_relative;
+  relative_t [Lines-1:0][           3:0] byte_offset;
+  relative_t [Lines-1:0][           3:0] byte_relative;
+  logic      [Lines-1:0]                 write;
+  fill_t     [Lines-1:0]                 write_pointer;
+  logic      [Lines-1:0]                 read;
+  address_t  [Lines-1:0]                 read_address;
+  address_t  [Lines-1:0]                 read_address_q;
+  fill_t     [Lines-1:0][    Frames-1:0] start;
+
+  assign holder = u_arbiter.holder_q;
+  assign holder_line = u_arbiter.holder_line_q;
+  assign holder_play = u_arbiter.holder_play_q;
+  assign holder_single = u_arbiter.holder_single_q;
+  assign holder_judged = u_arbiter.holder_judged_q;
+  assign holder_merged = u_arbiter.holder_merged_q;
+  assign merged_line = u_arbiter.merged_line;
+  assign merged_play = u_arbiter.merged_play;
+  assign take = u_arbiter.take;
+  assign play_start = u_arbiter.play_start;
+  assign space_ok = u_arbiter.space_ok;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_unit
+    assign allocate[l] = u_arbiter.g_line[l].u_line.allocate;
+    assign tail_entry[l] = u_arbiter.g_line[l].u_line.tail_entry;
+    assign head[l] = u_arbiter.g_line[l].u_line.head_q;
+    assign tail[l] = u_arbiter.g_line[l].u_line.tail_q;
+    assign held[l] = u_arbiter.g_line[l].u_line.held_q;
+    assign stream[l] = u_arbiter.g_line[l].u_line.stream_q;
+    assign written[l] = u_arbiter.g_line[l].u_line.written_q;
+    assign numbered[l] = u_arbiter.g_line[l].u_line.numbered_q;
+    assign overlong[l] = u_arbiter.g_line[l].u_line.overlong_q;
+    assign sequence_index[l] = u_arbiter.g_line[l].u_line.sequence_index_q;
+    assign port_entry_valid[l] = u_arbiter.g_line[l].u_line.port_entry_valid_q;
+    assign port_entry[l] = u_arbiter.g_line[l].u_line.port_entry_q;
+    assign port_index[l] = u_arbiter.g_line[l].u_line.port_index_q;
+    assign play[l] = u_arbiter.g_line[l].u_line.play_q;
+    assign play_entry[l] = u_arbiter.g_line[l].u_line.play_entry_q;
+    assign play_count[l] = u_arbiter.g_line[l].u_line.play_count_q;
+    assign out_valid[l] = u_arbiter.g_line[l].u_line.out_valid_q;
+    assign out_index[l] = u_arbiter.g_line[l].u_line.out_index_q;
+    assign sequence_passed[l] = u_arbiter.g_line[l].u_line.sequence_passed;
+    assign sequence_started[l] = u_arbiter.g_line[l].u_line.u_sequence.started_q;
+    assign sequence_complete[l] = u_arbiter.g_line[l].u_line.u_sequence.complete_q;
+    assign last_offset[l] = u_arbiter.g_line[l].u_line.u_sequence.last_offset_q;
+    assign last_relative[l] = u_arbiter.g_line[l].u_line.u_sequence.last_relative_q;
+    assign byte_offset[l] = u_arbiter.g_line[l].u_line.u_sequence.byte_offset_q;
+    assign byte_relative[l] = u_arbiter.g_line[l].u_line.u_sequence.byte_relative_q;
+    assign write[l] = u_arbiter.g_line[l].u_line.write;
+    assign write_pointer[l] = u_arbiter.g_line[l].u_line.write_pointer_q;
+    assign read[l] = u_arbiter.g_line[l].u_line.read;
+    assign read_address[l] = u_arbiter.g_line[l].u_line.read_address;
+    assign read_address_q[l] = u_arbiter.g_line[l].u_line.read_address_q;
+    assign start[l] = u_arbiter.g_line[l].u_line.start_q;
+  end
+
+  // Number the frames at each port by their first beats and the beats of each frame from 0, and
+  // note the frame that each buffer entry was allocated to. One buffer address, chosen at the
+  // first step, keeps the frame and beat written there, and a played beat read from it is named
+  // by them. Because the address is free, this checks every address.
+  frame_count_t [Lines-1:0]             port_frame;
+  frame_count_t [Lines-1:0]             port_frame_q;
+  index_t       [Lines-1:0]             port_beat;
+  index_t       [Lines-1:0]             port_beat_q;
+  frame_count_t [Lines-1:0][Frames-1:0] entry_frame_q;
+  address_t                             chosen_address_q;
+  frame_count_t [Lines-1:0]             shadow_frame_q;
+  index_t       [Lines-1:0]             shadow_beat_q;
+  logic         [Lines-1:0]             chosen_read_q;
+  frame_count_t [Lines-1:0]             played_frame;
+  index_t       [Lines-1:0]             played_beat;
+
+  always_ff @(posedge clk) begin
+    chosen_address_q <= chosen_address_q;
+  end
+
+  for (genvar l = 0; l < Lines; l++) begin : g_frame
+    logic port_first;
+
+    assign port_first = line_beat[l].valid && line_beat[l].first;
+    assign port_frame[l] = port_first ? port_frame_q[l] + 1'b1 : port_frame_q[l];
+    assign port_beat[l] = port_first ? '0 : port_beat_q[l];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_frame_q[l]  <= '0;
+        port_beat_q[l]   <= '0;
+        entry_frame_q[l] <= '0;
+        chosen_read_q[l] <= 1'b0;
+      end else begin
+        port_frame_q[l] <= port_frame[l];
+        if (line_beat[l].valid) port_beat_q[l] <= port_beat[l] + 1'b1;
+        if (allocate[l]) entry_frame_q[l][tail_entry[l]] <= port_frame[l];
+        chosen_read_q[l] <= read[l] && read_address[l] == chosen_address_q;
+      end
+    end
+
+    // The shadow is free after reset, as the buffer is
+    always_ff @(posedge clk) begin
+      if (write[l] && write_pointer[l][AddressWidth-1:0] == chosen_address_q) begin
+        shadow_frame_q[l] <= port_frame[l];
+        shadow_beat_q[l]  <= port_beat[l];
+      end
+    end
+
+    // A played beat is named by the shadow when it was read from the chosen address, and by the
+    // player's entry and count otherwise
+    assign played_frame[l] = chosen_read_q[l] ? shadow_frame_q[l] : entry_frame_q[l][play_entry[l]];
+    assign played_beat[l] = chosen_read_q[l] ? shadow_beat_q[l] : out_index[l];
+  end
+
+  // Follow the merged frames and the merged frame status
+  logic                        merged_first;
+  frame_count_t                merged_frame_number;
+  index_t                      merged_beat_number;
+  index_t                      open_beat_q;
+  logic                        merged_last_q;
+  logic                        beats_open_q;
+  logic                        merged_seen_q;
+  logic         [TagWidth-1:0] merged_tag_q;
+  logic                        open_line_q;
+  frame_count_t                open_frame_q;
+  logic                        status_open_q;
+  logic                        status_done_q;
+  logic         [TagWidth-1:0] status_tag_q;
 
   assign merged_first = merged_beat.valid && merged_beat.first;
+  assign merged_frame_number = merged_play ? played_frame[merged_line] : port_frame[merged_line];
+  assign merged_beat_number = merged_play ? played_beat[merged_line] : port_beat[merged_line];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,15 +397,23 @@ module kw_fv_arbiter
       beats_open_q  <= 1'b0;
       merged_seen_q <= 1'b0;
       merged_tag_q  <= '1;
+      open_line_q   <= 1'b0;
+      open_frame_q  <= '0;
+      open_beat_q   <= '0;
       status_open_q <= 1'b0;
       status_done_q <= 1'b0;
       status_tag_q  <= '0;
     end else begin
       merged_last_q <= merged_beat.valid;
-      if (merged_beat.valid) beats_open_q <= !merged_beat.last;
+      if (merged_beat.valid) begin
+        beats_open_q <= !merged_beat.last;
+        open_beat_q  <= merged_beat_number;
+      end
       if (merged_first) begin
         merged_seen_q <= 1'b1;
         merged_tag_q  <= merged_tag_q + 1'b1;
+        open_line_q   <= merged_line;
+        open_frame_q  <= merged_frame_number;
       end
       if (merged_frame.start || merged_frame.finish) status_open_q <= !merged_frame.finish;
       if (merged_frame.start) status_tag_q <= merged_frame.tag;
@@ -230,210 +422,498 @@ module kw_fv_arbiter
     end
   end
 
-  // The merged tag steps with every merged first beat, and the frame tag follows it
-  logic tag_counts;
-
-  assign tag_counts = u_arbiter.tag_q == merged_tag_q && (merged_seen_q || merged_tag_q == '1) &&
-      u_arbiter.frame_tag_q == (merged_seen_q ? merged_tag_q : merged_tag_q + 1'b1);
-
-  kw_fv_assert merged_tag_steps (
+  // At most one frame enters the merged stream at an edge, by pass-through, preemption or play
+  kw_fv_assert merged_one_start (
       .clk   (clk),
       .enable(rst_n),
-      .holds (tag_counts)
+      .holds (!(&take) && !(|take && |play_start) && !(&play_start))
   );
 
-  // A merged beat after the first one continues an open merged frame
-  logic beat_in_frame;
+  // The merged beat is the beat of the line and source that the arbiter selects
+  beat_t named_beat;
 
-  assign beat_in_frame = !merged_beat.valid || merged_beat.first || beats_open_q;
+  assign named_beat = merged_play ? u_arbiter.play_beat[merged_line] : line_beat[merged_line];
 
+  kw_fv_assert merged_beat_named (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (!merged_beat.valid || (named_beat.valid && named_beat.data == merged_beat.data &&
+                                     named_beat.first == merged_beat.first &&
+                                     named_beat.last == merged_beat.last))
+  );
+
+  // A merged first beat is beat 0 of its frame, and every later merged beat continues the open
+  // merged frame with the next beat of the same frame of the same line
   kw_fv_assert merged_beat_in_frame (
-      .clk   (clk),
+      .clk(clk),
       .enable(rst_n),
-      .holds (beat_in_frame)
+      .holds (!merged_beat.valid || (merged_beat.first ? merged_beat_number == '0 :
+                                     beats_open_q && merged_line == open_line_q &&
+                                     merged_frame_number == open_frame_q &&
+                                     merged_beat_number == open_beat_q + 1'b1))
   );
 
-  // One start and then one finish per merged frame, never two frames in one cycle
-  logic status_in_order;
-  logic status_once;
-
-  assign status_in_order = !(merged_frame.start && status_open_q) &&
-      !(merged_frame.finish && !merged_frame.start && !status_open_q);
-  assign status_once = !merged_frame.start || !status_done_q;
-
-  kw_fv_assert merged_status_in_order (
-      .clk   (clk),
+  // The merged tag steps with every merged first beat, and the frame tag follows it
+  kw_fv_assert merged_tag_steps (
+      .clk(clk),
       .enable(rst_n),
-      .holds (status_in_order)
+      .holds (u_arbiter.tag_q == merged_tag_q && (merged_seen_q || merged_tag_q == '1) &&
+               u_arbiter.frame_tag_q == (merged_seen_q ? merged_tag_q : merged_tag_q + 1'b1))
+  );
+
+  // One start and then one finish per merged frame, never the status of two frames at one edge
+  kw_fv_assert merged_status_in_order (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (!(merged_frame.start && status_open_q) &&
+               !(merged_frame.finish && !merged_frame.start && !status_open_q))
   );
 
   kw_fv_assert merged_status_once (
       .clk   (clk),
       .enable(rst_n),
-      .holds (status_once)
+      .holds (!merged_frame.start || !status_done_q)
   );
 
-  // The status names the latest merged frame, and its finish keeps the tag of its start
-  logic status_of_latest;
-  logic status_tag_kept;
-  logic finish_after_beat;
-
-  assign status_of_latest = !(merged_frame.start || merged_frame.finish) ||
-      (merged_seen_q && merged_frame.tag == merged_tag_q);
-  assign status_tag_kept = !merged_frame.finish || merged_frame.start ||
-      merged_frame.tag == status_tag_q;
-  assign finish_after_beat = !merged_frame.finish || merged_last_q;
-
+  // The status names the latest merged frame, and its finish keeps the tag of its start and
+  // follows a merged beat
   kw_fv_assert merged_status_of_latest (
-      .clk   (clk),
+      .clk(clk),
       .enable(rst_n),
-      .holds (status_of_latest)
+      .holds (!(merged_frame.start || merged_frame.finish) ||
+               (merged_seen_q && merged_frame.tag == merged_tag_q))
   );
 
   kw_fv_assert merged_status_tag_kept (
       .clk   (clk),
       .enable(rst_n),
-      .holds (status_tag_kept)
+      .holds (!merged_frame.finish || merged_frame.start || merged_frame.tag == status_tag_q)
   );
 
   kw_fv_assert merged_finish_after_beat (
       .clk   (clk),
       .enable(rst_n),
-      .holds (finish_after_beat)
+      .holds (!merged_frame.finish || merged_last_q)
   );
 
-  // Choose one number and one channel, fixed from the first step
-  logic [     NumberWidth-1:0] chosen_number_q;
-  logic [FilterIndexWidth-1:0] chosen_channel_q;
-
-  always_ff @(posedge clk) begin
-    chosen_number_q  <= chosen_number_q;
-    chosen_channel_q <= chosen_channel_q;
-  end
-
-  kw_fv_assume assume_chosen_channel (
-      .clk   (clk),
-      .enable(1'b1),
-      .holds (32'(chosen_channel_q) < CFG.filters)
-  );
-
-  // Verdicts in the merged stream
-  logic                        judge_new;
+  // Follow the window inputs as kw_arbiter drives them, which the window proof assumes
+  logic                        judge;
+  logic                        judge_early;
   logic [     NumberWidth-1:0] judge_number;
   logic [FilterIndexWidth-1:0] judge_channel;
-  logic                        chosen_judged;
-  logic                        unseed;
+  logic                        judge_q;
+  logic                        judge_before_q;
+  logic [     NumberWidth-1:0] number_q;
+  logic                        latest_new_q;
+  logic [FilterIndexWidth-1:0] latest_channel_q;
+  logic [     NumberWidth-1:0] latest_number_q;
 
-  assign judge_new = u_arbiter.judge && u_arbiter.verdict_new;
+  assign judge = u_arbiter.judge;
+  assign judge_early = u_arbiter.judge_early;
   assign judge_number = u_arbiter.judge_number;
   assign judge_channel = u_arbiter.merged_beat.channel;
-  assign chosen_judged = judge_new && judge_number == chosen_number_q &&
-      judge_channel == chosen_channel_q;
-  assign unseed = u_arbiter.u_window.resync_i[chosen_channel_q] || u_arbiter.u_window.unseed_all_i;
-
-  // Keep the newest number of the chosen channel as the verdicts leave it
-  logic                   seeded_q;
-  logic [NumberWidth-1:0] newest_q;
-  logic                   in_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seeded_q <= 1'b0;
-      newest_q <= '0;
-    end else if (unseed) begin
-      seeded_q <= 1'b0;
-    end else if (judge_new && judge_channel == chosen_channel_q &&
-                 (!seeded_q || distance_t'(judge_number - newest_q) > 0)) begin
-      seeded_q <= 1'b1;
-      newest_q <= judge_number;
+      judge_q          <= 1'b0;
+      judge_before_q   <= 1'b0;
+      number_q         <= '0;
+      latest_new_q     <= 1'b0;
+      latest_channel_q <= '0;
+      latest_number_q  <= '0;
+    end else begin
+      judge_q        <= judge;
+      judge_before_q <= judge_q;
+      number_q       <= judge_number;
+      if (judge) begin
+        latest_new_q     <= u_arbiter.verdict_new;
+        latest_channel_q <= judge_channel;
+        latest_number_q  <= judge_number;
+      end
     end
   end
 
-  assign in_window = seeded_q && distance_t'(chosen_number_q - newest_q) <= 0 &&
-      distance_t'(chosen_number_q - newest_q) > -distance_t'(Window);
-
-  // The window shows that newest number once no verdict is on its way to it
-  logic newest_shown;
-
-  assign newest_shown = !seeded_q || u_arbiter.u_window.verdict_q ||
-      (u_arbiter.u_window.seeded_q[chosen_channel_q] &&
-       u_arbiter.u_window.newest_q[chosen_channel_q] == newest_q);
-
-  kw_fv_assert newest_follows_verdicts (
+  // Verdicts never fall in two cycles in a row
+  kw_fv_assert window_judge_apart (
       .clk   (clk),
       .enable(rst_n),
-      .holds (newest_shown)
+      .holds (!(judge && judge_q))
   );
 
-  // Follow the copy judged new until its merged frame finishes
-  logic accepted_open_q;
-  logic accepted_chosen_q;
-  logic chosen_cleared;
+  // A number completed a beat early was there in the cycle before, with no verdict before that
+  kw_fv_assert window_early_apart (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(judge && judge_early) || !judge_before_q)
+  );
 
-  assign chosen_cleared = merged_frame.finish && merged_frame.fcs_error && accepted_open_q &&
-      accepted_chosen_q;
+  kw_fv_assert window_early_number (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(judge && judge_early) || judge_number == number_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accepted_open_q   <= 1'b0;
-      accepted_chosen_q <= 1'b0;
-    end else if (judge_new) begin
-      accepted_open_q   <= 1'b1;
-      accepted_chosen_q <= chosen_judged;
-    end else if (merged_frame.finish) begin
-      accepted_open_q <= 1'b0;
+  // A mark clear comes only while the latest verdict is new, and names the latest judged number
+  kw_fv_assert window_clear_after_new (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!u_arbiter.clear || latest_new_q)
+  );
+
+  kw_fv_assert window_clear_number (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (u_arbiter.judged_channel_q == latest_channel_q &&
+               u_arbiter.judged_number_q == latest_number_q)
+  );
+
+  // Invariants for the induction, by line
+  logic [Lines-1:0]             player_holds;
+  logic [Lines-1:0]             player_entry;
+  logic [Lines-1:0]             player_count;
+  logic [Lines-1:0]             port_count;
+  logic [Lines-1:0][Frames-1:0] entry_sizes;
+  logic [Lines-1:0]             port_entry_kept;
+  logic [Lines-1:0]             ring;
+  logic [Lines-1:0]             sequence_reader;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_invariant
+    index_t                 port_beats;
+    index_t                 port_written;
+    logic   [RingWidth-1:0] used_frames;
+    logic   [   Frames-1:0] in_ring;
+    logic   [          3:0] bytes_kept;
+
+    assign port_beats = port_index[l] >= IndexWidth'(2) ? IndexWidth'(2) : port_index[l];
+    assign port_written = written[l][port_entry[l]];
+    assign used_frames = tail[l] - head[l];
+
+    // The line plays exactly while the merge holder is its play, from a held entry in the
+    // stream, and never past the beats written
+    assign player_holds[l] = play[l] == (holder && holder_play && holder_line == 1'(l)) &&
+        (!out_valid[l] || play[l]);
+    assign player_entry[l] = !play[l] || (held[l][play_entry[l]] && stream[l][play_entry[l]]);
+    assign player_count[l] = !play[l] ||
+        (play_count[l] != '0 && play_count[l] <= written[l][play_entry[l]] &&
+         (!out_valid[l] || out_index[l] + 1'b1 == play_count[l]));
+
+    // The port counts the beats of its frame as the harness does, and has passed the sequence
+    // beat of a numbered frame
+    assign port_count[l] = (port_index[l] == '1 || port_beat_q[l] == port_index[l]) &&
+        IndexWidth'(beats[l]) == port_beats &&
+        started[l] == sequence_started[l] && (!started[l] || port_index[l] >= IndexWidth'(3)) &&
+        !(port_entry_valid[l] && numbered[l][port_entry[l]] && !sequence_passed[l]);
+
+    // A held entry has 1 to 32 beats, and a numbered one its sequence beat at beat 3 or later
+    for (genvar k = 0; k < Frames; k++) begin : g_entry
+      logic [EntryWidth-1:0] age;
+
+      assign entry_sizes[l][k] =
+          (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats))) &&
+          (!numbered[l][k] ||
+           (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k]));
+
+      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
+      assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
     end
+
+    // The frame at the port is written into its entry beat by beat, up to the longest size
+    assign port_entry_kept[l] = !port_entry_valid[l] ||
+        (in_frame[l] && held[l][port_entry[l]] &&
+         (overlong[l][port_entry[l]] ?
+              port_written == IndexWidth'(FrameBeats) &&
+              port_index[l] == IndexWidth'(FrameBeats + 1) :
+              port_written == port_index[l] && port_index[l] <= IndexWidth'(FrameBeats)));
+
+    // Held entries lie in the ring between head and tail, and the registered room for a frame
+    // holds unless a frame was allocated in the cycle before
+    assign ring[l] = used_frames <= RingWidth'(Frames) && &in_ring &&
+        (!space_ok[l] || used_frames < RingWidth'(Frames) || in_frame[l]);
+
+    // The sequence field reader keeps its bytes within 8 of the last one, and a complete number
+    // not yet passed had its last byte in the beat before
+    for (genvar j = 0; j < 4; j++) begin : g_byte
+      relative_t offset_gap;
+      relative_t relative_gap;
+
+      // Take the gaps in the reader's own width, because its positions wrap in a long frame
+      assign offset_gap = last_offset[l] - byte_offset[l][j];
+      assign relative_gap = last_relative[l] - byte_relative[l][j];
+      assign bytes_kept[j] = offset_gap >= 0 && offset_gap <= 7 &&
+          (!sequence_started[l] || (relative_gap >= 0 && relative_gap <= 7));
+    end
+
+    assign sequence_reader[l] = &bytes_kept && last_offset[l] >= 0 &&
+        last_offset[l] <= 10'sd262 && (!sequence_complete[l] || sequence_started[l]) &&
+        (!(sequence_started[l] && !sequence_complete[l]) || last_relative[l] >= 0) &&
+        (!(sequence_complete[l] && !sequence_passed[l]) ||
+         (last_relative[l] >= -10'sd16 && last_relative[l] <= -10'sd1));
   end
 
-  // The chosen number is held from its verdict new until its mark is cleared by an FCS error,
-  // its channel is unseeded, or it leaves the window (older than the window, or newer after a
-  // jump of half the number space)
-  logic held_q;
+  // Invariants of the buffer shadow, by line
+  logic [Lines-1:0][Frames-1:0]             shadow_kept;
+  logic [Lines-1:0]                         writer_kept;
+  logic [Lines-1:0]                         reader_kept;
+  logic [Lines-1:0][Frames-1:0][Frames-1:0] ranges_apart;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) held_q <= 1'b0;
-    else if (unseed) held_q <= 1'b0;
-    else if (chosen_judged) held_q <= 1'b1;
-    else if (!in_window || chosen_cleared) held_q <= 1'b0;
+  for (genvar l = 0; l < Lines; l++) begin : g_buffer
+    fill_t [    Frames-1:0] behind;
+    logic  [EntryWidth-1:0] entry;
+
+    assign entry = port_entry[l];
+
+    for (genvar k = 0; k < Frames; k++) begin : g_entry
+      address_t offset;
+
+      // Beats behind the write pointer from the entry's first beat
+      assign behind[k] = write_pointer[l] - start[l][k];
+
+      // A written beat of a held entry at the chosen address is the beat of its frame at its
+      // offset
+      assign offset = chosen_address_q - start[l][k][AddressWidth-1:0];
+      assign shadow_kept[l][k] = !held[l][k] || IndexWidth'(offset) >= written[l][k] ||
+          (shadow_frame_q[l] == entry_frame_q[l][k] && shadow_beat_q[l] == IndexWidth'(offset));
+
+      // Held entries lie one after the other behind the write pointer, within one lap of the
+      // buffer
+      for (genvar m = 0; m < Frames; m++) begin : g_other
+        assign ranges_apart[l][k][m] = k == m || !held[l][k] || !held[l][m] ||
+            ((behind[k] <= behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][m])) &&
+             (behind[m] <= behind[k] || behind[m] - behind[k] >= FillWidth'(written[l][k])));
+      end
+    end
+
+    // The write pointer is past the beats of every held entry, follows the beats written for the
+    // frame at the port with room for the rest of it, and leaves room for a whole frame when the
+    // registered room says so at a first beat
+    logic [Frames-1:0] past;
+    logic [Frames-1:0] room;
+    logic [Frames-1:0] frame_room;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_room
+      assign past[k] = !held[l][k] ||
+          (FillWidth'(written[l][k]) <= behind[k] && behind[k] <= FillWidth'(Depth));
+      assign room[k] = EntryWidth'(k) == entry || !held[l][k] ||
+          32'(behind[k]) + FrameBeats - 32'(written[l][entry]) <= Depth;
+      assign frame_room[k] = !held[l][k] || 32'(behind[k]) + FrameBeats <= Depth;
+    end
+
+    assign writer_kept[l] = &past && (!space_ok[l] || in_frame[l] || &frame_room) &&
+        (!port_entry_valid[l] ||
+         (entry_frame_q[l][entry] == port_frame_q[l] &&
+          behind[entry] == FillWidth'(written[l][entry]) && (overlong[l][entry] || &room)));
+
+    // The player reads on from the entry's first beat, and its output beat is the beat at the
+    // player's count
+    logic [EntryWidth-1:0] played;
+
+    assign played = play_entry[l];
+    assign reader_kept[l] = !play[l] ||
+        (read_address_q[l] == start[l][played][AddressWidth-1:0] + AddressWidth'(play_count[l]) &&
+         (!(out_valid[l] && chosen_read_q[l]) ||
+          (shadow_frame_q[l] == entry_frame_q[l][played] && shadow_beat_q[l] == out_index[l])));
   end
 
-  kw_fv_assert new_at_most_once (
+  kw_fv_assert line_buffer_shadow (
       .clk   (clk),
       .enable(rst_n),
-      .holds (!chosen_judged || !held_q)
+      .holds (&shadow_kept)
   );
 
-  // Reach a new verdict, a duplicate, a preemption and a play
-  logic judge_duplicate;
-  logic preempt;
-  logic play;
+  kw_fv_assert line_buffer_ranges (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&ranges_apart)
+  );
 
-  assign judge_duplicate = u_arbiter.judge && u_arbiter.verdict_duplicate;
-  assign preempt = |u_arbiter.preempt;
-  assign play = merged_beat.valid && u_arbiter.merged_play;
+  kw_fv_assert line_buffer_writer (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&writer_kept)
+  );
 
+  kw_fv_assert line_buffer_reader (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&reader_kept)
+  );
+
+  kw_fv_assert line_player_holds (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&player_holds)
+  );
+
+  kw_fv_assert line_player_entry (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&player_entry)
+  );
+
+  kw_fv_assert line_player_count (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&player_count)
+  );
+
+  kw_fv_assert line_port_count (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&port_count)
+  );
+
+  kw_fv_assert line_entry_sizes (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&entry_sizes)
+  );
+
+  kw_fv_assert line_port_entry (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&port_entry_kept)
+  );
+
+  kw_fv_assert line_ring (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&ring)
+  );
+
+  kw_fv_assert line_sequence_reader (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&sequence_reader)
+  );
+
+  // Invariants for the induction, for the holder
+  logic         [EntryWidth-1:0] holder_entry;
+  frame_count_t                  holder_frame;
+  logic                          sequence_behind;
+  frame_t                        pass_status;
+  logic                          status_start;
+  logic                          status_finish;
+  logic                          status_expected;
+
+  assign holder_entry = play_entry[holder_line];
+  assign holder_frame = holder_play ? entry_frame_q[holder_line][holder_entry] :
+      port_frame_q[holder_line];
+  assign sequence_behind = play[holder_line] ?
+      play_count[holder_line] > sequence_index[holder_line][holder_entry] &&
+      numbered[holder_line][holder_entry] : sequence_passed[holder_line];
+
+  // A single-line frame is never played or judged
+  kw_fv_assert holder_single_passes (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(holder && holder_single && (holder_play || holder_judged)))
+  );
+
+  // A frame holds the stream or waits only after a first merged beat
+  kw_fv_assert merged_seen_before (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(holder || |held) || merged_seen_q)
+  );
+
+  // The open merged frame is the holder's frame
+  kw_fv_assert holder_frame_open (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (!(holder && (holder_merged || !holder_play)) ||
+               (beats_open_q && open_line_q == holder_line && open_frame_q == holder_frame &&
+                (holder_play || in_frame[holder_line]) && holder_merged &&
+                (holder_play ? play_count[holder_line] == open_beat_q + 1'b1 +
+                     IndexWidth'(out_valid[holder_line]) :
+                     port_beat_q[holder_line] == open_beat_q + 1'b1)))
+  );
+
+  // A play holds the stream from the cycle of its first beat
+  kw_fv_assert holder_play_first (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (!(holder && holder_play && !holder_merged) ||
+               (out_valid[holder_line] && out_index[holder_line] == '0))
+  );
+
+  // The merged frame status is open exactly while a frame that shows it holds the stream, or
+  // until its finish
+  assign pass_status = line_frame[u_arbiter.pass_line_q];
+  assign status_start = (u_arbiter.single_pass_q && pass_status.start) || u_arbiter.dual_start_q;
+  assign status_finish = ((u_arbiter.single_pass_q || u_arbiter.judged_pass_q) &&
+                          pass_status.finish) || u_arbiter.play_finish_q;
+  assign status_expected = (holder && holder_single && !status_start) ||
+      (holder && !holder_single && holder_judged && !u_arbiter.dual_start_q) ||
+      (status_finish && !status_start);
+
+  kw_fv_assert status_follows_holder (
+      .clk(clk),
+      .enable(rst_n),
+      .holds(status_open_q == status_expected && (!status_open_q || status_tag_q == merged_tag_q))
+  );
+
+  kw_fv_assert status_done_after_holder (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(holder && holder_merged && status_done_q))
+  );
+
+  // A frame judged new has its sequence beat behind it, and holds with the latest verdict
+  kw_fv_assert holder_judged_once (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(holder && holder_judged) || sequence_behind)
+  );
+
+  kw_fv_assert holder_judged_latest (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(holder && holder_judged) || latest_new_q)
+  );
+
+  // Reach each verdict, a preemption, a play, a mark clear and the last beat of a played frame
+  // of the longest size that the buffer takes
   kw_fv_cover reach_new (
       .clk   (clk),
       .enable(rst_n),
-      .holds (judge_new)
+      .holds (judge && u_arbiter.verdict_new)
   );
 
   kw_fv_cover reach_duplicate (
       .clk   (clk),
       .enable(rst_n),
-      .holds (judge_duplicate)
+      .holds (judge && u_arbiter.verdict_duplicate)
+  );
+
+  kw_fv_cover reach_stale (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (judge && u_arbiter.verdict_stale)
   );
 
   kw_fv_cover reach_preemption (
       .clk   (clk),
       .enable(rst_n),
-      .holds (preempt)
+      .holds (|u_arbiter.preempt)
   );
 
   kw_fv_cover reach_play (
       .clk   (clk),
       .enable(rst_n),
-      .holds (play)
+      .holds (merged_beat.valid && merged_play)
+  );
+
+  kw_fv_cover reach_clear (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (u_arbiter.clear)
+  );
+
+  kw_fv_cover reach_long_play (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (merged_beat.valid && merged_play &&
+               out_index[merged_line] == IndexWidth'(FrameBeats - 1))
   );
 
 endmodule

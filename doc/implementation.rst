@@ -37,87 +37,103 @@ wire load). Only data pins and outputs are checked, because the reset net is not
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-unit UNIT=<unit>`` runs of every unit on this RTL and these
-constraints, one unit at a time with ``NUM_CORES=2`` on a machine shared with layouts and
-simulations. ``make synth-unit UNIT=kw_front`` was not run on this RTL.
+The figures come from ``make synth-unit UNIT=<unit>`` (lines ``synth: worst setup slack`` and
+``synth: <n> flops``), one unit at a time with ``NUM_CORES=2`` on a machine shared with layouts and
+simulations. Each row names the RTL commit that it synthesized. Synthesis is timed for setup only,
+so the hold uncertainty of ``syn/kw.sdc`` does not enter these figures. The ``kw_ingress`` row
+predates the load of ``frame_o``, which now includes ``kw_state`` (11.6 fF instead of 3.6 fF), the
+``kw_ctx`` row predates its RTL of eb9bcf6, and the ``kw_state`` row predates the head pointer
+copies of 8a632a9. ``make synth-unit UNIT=kw_front`` was not run on RTL 674f59d or later.
 
 .. list-table:: ``make synth-unit UNIT=<unit>`` at the shipped size
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - Flops
      - Area (um2)
      - Worst setup slack (ps)
      - Note
    * - ``kw_ingress``
+     - 674f59d
      - 7,742
      - 2,097
      - 1,356
      - +524.9
-     - -
+     - ``frame_o`` loaded with 3.6 fF
    * - ``kw_msgsplit``
+     - 674f59d
      - 2,550
      - 258
      - 314
      - +719.1
-     - -
+     -
    * - ``kw_extract``
+     - 674f59d
      - 95,137
      - 10,092
      - 11,355
      - +643.2
      - 4 key copies
    * - ``kw_instcam``
+     - 674f59d
      - 119,699
      - 17,108
      - 16,155
      - -127.2
      - the ``ram_read_o`` side of the CAM to state RAM crossing, see below
    * - ``kw_state``
+     - eb9bcf6
      - 88,444
      - 12,859
      - 17,223
      - +181.5
-     - 20 RAM tiles and the 16-entry pending-write buffer (this row is from the pending-write RTL;
-       the other rows are from the earlier RTL, which left them unchanged)
+     - 20 RAM tiles and the 16-entry pending-write buffer, one head pointer
    * - ``kw_feature``
+     - 674f59d
      - 167,542
      - 20,896
      - 20,936
      - +832.9
      - 32 copies of the map and lanes
    * - ``kw_binner``
+     - 674f59d
      - 1,421,587
      - 73,154
      - 152,721
      - +561.3
      - 32 copies of the bins and tree slot
    * - ``kw_node``
+     - 674f59d
      - 1,091,146
      - 50,636
      - 125,108
      - +503.3
-     - -
+     -
    * - ``kw_tree``
+     - 674f59d
      - 507,257
      - 69,545
      - 62,820
      - +522.5
-     - -
+     -
    * - ``kw_align``
+     - 674f59d
      - 22,803
      - 3,856
      - 3,052
      - +711.5
-     - -
+     -
    * - ``kw_ctx``
+     - 674f59d
      - 4,903
      - 544
      - 690
      - +1,666.1
-     - -
+     - before the state retirement count of eb9bcf6
    * - ``kw_csr``
+     - 674f59d
      - 16,082
      - 2,950
      - 2,326
@@ -125,15 +141,16 @@ simulations. ``make synth-unit UNIT=kw_front`` was not run on this RTL.
      - 4 commit copies
 
 ``kw_instcam`` misses before placement on its side of the CAM to state RAM crossing. Its output
-gate is an unsized x1 cell, and ``syn/kw.sdc`` now loads ``ram_read_o`` with the 93.7 fF of the
-20 RAM address pins that it drives in ``kw_state``. Before these loads the side had +508.4 ps with
-3 fF. Layout sizes that gate, but ``kw_instcam`` has not been laid out at these constraints.
+gate is an unsized x1 cell, and ``syn/kw.sdc`` loads ``ram_read_o`` with the 93.7 fF of the 20 RAM
+address pins that it drives in ``kw_state``. Its layout sizes that gate and meets the crossing
+budget with +153.1 ps of setup at the slow corner on RTL 674f59d (see `Layout results`_).
 
 Stage edges
 ~~~~~~~~~~~
 
 The table gives, for each stage edge, the worst setup slack of the paths that end there, from the
-same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units).
+same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units). The ``kw_state``
+figures are of RTL eb9bcf6, before the head pointer copies, and the others of RTL 674f59d.
 
 .. list-table:: Worst setup slack per stage edge
    :header-rows: 1
@@ -168,8 +185,8 @@ same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units)
    * - E7
      - +503.3
      - ``kw_node`` side of the node to tree crossing (``dirs_t``, 1,780 ps). The ``kw_tree`` side
-       (1,000 ps, through the leaf select to the leaf registers) has +522.5 and the node banks
-       +1,487.7
+       (1,000 ps, through the leaf select to the leaf registers) has +522.5, the node banks
+       +1,487.7 and the ``kw_state`` RAM write row +1,412.7
    * - E8
      - +1,799.8
      - ``kw_tree``, carry-save sum with the action thresholds
@@ -189,9 +206,17 @@ synthesis would merge each set of copies back into one flop. Every copy is decla
 ``(* keep *)``. ``scripts/extract_unit.tcl`` gives the flops that drive such a variable the keep
 attribute and writes the unit netlist with that attribute alone, which the flow's readers pass to
 the flops. For a unit without copies the netlist is the same, character for character, as the one
-written without attributes (checked for ``kw_state``, ``kw_msgsplit``, ``kw_align`` and
-``kw_ingress`` at ``KW_CFG_PNR``). At ``KW_CFG_PNR`` the four commit copies of ``kw_csr`` add 225
-flops after synthesis, as they should.
+written without attributes (checked at ``KW_CFG_PNR`` for ``kw_msgsplit``, ``kw_align``,
+``kw_ingress`` and the ``kw_state`` of RTL 674f59d). At ``KW_CFG_PNR`` the four commit copies of
+``kw_csr`` add 225 flops after synthesis, as they should.
+
+The pending-write buffer of ``kw_state`` keeps one copy of its head pointer per state word
+(``head_copy_q`` in ``kw_state_pending``, 8 at the shipped size). Each copy is the select of the
+16-to-1 multiplexer that picks one 64-bit word of the row written into the state RAM, so no single
+register drives the select of the whole 512-bit row. On RTL eb9bcf6 the single ``head_q`` drove
+8,391 loads in ``make synth-unit UNIT=kw_state``. Every copy loads the same next head as
+``head_q``, and the assertion ``a_head_copies_agree`` checks that each one equals ``head_q``. The
+RAM write timing at the ports of ``kw_state`` is unchanged.
 
 Fan-out
 ~~~~~~~
@@ -210,9 +235,10 @@ largest fan-out of each unit at both builds and every driver that drives more lo
 build than its signal does at the layout build, all of them in ``<BUILD_DIR>/syn/fanout.md``. It
 fails on a unit without figures at either build and on any such driver.
 
-The table comes from ``make fanout`` on this RTL, after ``make synth-unit`` of every unit. The
-target fails, because 26,361 drivers at the shipped build drive more loads than their signal does
-at the layout build.
+The table comes from ``make fanout`` on RTL 674f59d, after ``make synth-unit`` of every unit. The
+``kw_state`` row predates the pending-write buffer and its head pointer copies, and the ``kw_ctx``
+row predates the state retirement count of eb9bcf6. The target fails, because 26,361 drivers at
+the shipped build drive more loads than their signal does at the layout build.
 
 .. list-table:: ``make fanout``
    :header-rows: 1
@@ -307,6 +333,9 @@ Some rows compare a flop with a differently named register of the other build (`
 ``kw_instcam`` is ``u_entry_mux.select_i`` at the layout build), because the names come from
 synthesis.
 
+These nets are timed only before placement, by ``make synth-unit`` at the shipped size, because
+every layout runs at a layout build.
+
 Port drive and load
 ~~~~~~~~~~~~~~~~~~~
 
@@ -328,17 +357,19 @@ Gate-level netlist
 
 ``make gls`` synthesizes the whole ``kw_top`` at ``KW_CFG_SMALL`` with ORFS, runs ``smoke`` and
 ``random`` seed 1 on its netlist in Verilator, and resets the netlist from unknown state in Icarus.
-In its last run, on this RTL and testbench, the netlist had 607,082 cells, 58,786 flops and 20 RAM
-tiles, with +582.3 ps of setup slack before placement at the slow corner. The whole block is
-synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so synthesis merges the
-register copies there, which changes no function. Both tests passed, with every record compared
-bit for bit at L = 10 and spread 0 (762 records of 929 messages in ``random``). In Icarus 11 of
-the 14 valid, ready and response bits are unknown before reset. All 14 are known and at their
-specified values from the fall of ``rst_n`` through 200 idle cycles after its rise, with the data
-inputs at zero and again unknown. The run took 35 minutes of synthesis, 11 minutes of flattening
-and 35 minutes of Verilator build, at up to 7.2 GB, on a machine shared with layouts and a CI run.
-At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an estimate from the
-unit synthesis figures), and its flattening and Verilator build would not fit a 23 GB machine.
+The whole block is synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so
+synthesis merges the register copies there, which changes no function.
+
+Its last run was on RTL 674f59d and its testbench. The netlist had 607,082 cells, 58,786 flops and
+20 RAM tiles, with +582.3 ps of setup slack before placement at the slow corner. Both tests passed,
+with every record compared bit for bit at L = 10 and spread 0 (762 records of 929 messages in
+``random``). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset. All 14
+are known and at their specified values from the fall of ``rst_n`` through 200 idle cycles after
+its rise, with the data inputs at zero and again unknown. The run took 35 minutes of synthesis,
+11 minutes of flattening and 35 minutes of Verilator build, at up to 7.2 GB, on a machine shared
+with layouts and a CI run. At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an
+estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a
+23 GB machine.
 
 Layout
 ------
@@ -348,13 +379,13 @@ Layout flow
 
 ``make pnr`` lays out each unit on its own with the stock ORFS flow, from one configuration
 (``syn/config.mk``) and one set of constraints (``syn/kw.sdc``). The whole block is far past 40,000
-cells at every build that the testbench runs (609,055 cells at ``KW_CFG_SMALL``, from
-``make gls``), so it is laid out unit by unit. Six units use the layout build ``KW_CFG_PNR``
-(8 trees, 256 comparators and the shipped size of everything else). The six that pass 40,000 cells
-at that build (``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and
-``kw_tree``) use the reduced layout build ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators,
-64 instruments, 4 types of 8 descriptors, 8 features and 2 feature lanes), which brings each of
-them under 40,000 cells (see `Reduced layout build`_).
+cells at every build that the testbench runs (607,082 cells at ``KW_CFG_SMALL`` in ``make gls``), so
+it is laid out unit by unit. Six units use the layout build ``KW_CFG_PNR`` (8 trees,
+256 comparators and the shipped size of everything else). The six that pass 40,000 cells at that
+build (``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and ``kw_tree``)
+use the reduced layout build ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators, 64 instruments,
+4 types of 8 descriptors, 8 features and 2 feature lanes), which brings each of them under 40,000
+cells (see `Reduced layout build`_).
 
 Each unit is elaborated inside ``kw_top`` as for synthesis, then placed, given a clock tree and
 routed. ``syn/pnr/report.tcl`` checks the result with OpenRCX parasitics at both corners, against
@@ -368,17 +399,32 @@ capacitance violations after detailed routing, but the target does not fail on t
 stage. That is sound only when no setting in ``syn/config.mk`` has changed, because ORFS does not
 see such a change (it does redo the stages after a changed ``syn/kw.sdc``).
 
+Constraints
+~~~~~~~~~~~
+
 Port delays are taken from the clock arrival at one of the unit's own flops, so that after clock
 tree synthesis the registers beyond the ports see the insertion delay of the unit at each corner,
 as they would on a balanced clock tree. ``syn/kw.sdc`` sets a minimum input delay of 20 ps and a
-minimum output delay of -20 ps, which is a 20 ps hold requirement at the port, and it applies the
-whole 50 ps clock uncertainty to hold as well as to setup.
+minimum output delay of -20 ps, which is a 20 ps hold requirement at the port.
+
+The clock uncertainty is 50 ps for setup and 25 ps for hold. A hold check launches and captures on
+the same edge, so the period jitter in the setup figure does not apply, and with propagated clocks
+the skew inside a unit is already in the analysis. The 25 ps covers the skew to a far register on
+another unit's clock tree and on-chip variation. Before commit 2ee5bea hold took the whole 50 ps,
+and the layout rows signed off then say so.
+
+The node to tree crossing is split 1,780 ps (``kw_node``) to 1,000 ps (``kw_tree``). The worst path
+of ``kw_node`` starts at the context id of ``slot_i`` and needs about 1,380 ps to ``dirs_o`` after
+clock tree synthesis at the reduced layout build, while ``kw_tree`` needs about 480 ps after
+``dirs_i`` before placement at the shipped size.
 
 Layout settings
 ~~~~~~~~~~~~~~~
 
 The settings are made in ``syn/config.mk``, which gives the reason for each unit value, or in the
-script that the table names.
+script that the table names. The flow does not repair hold after detailed routing, because a repair
+tried on a copy of a routed ``kw_state`` layout broke its detailed route (over 500,000 violations in
+the first pass).
 
 .. list-table::
    :header-rows: 1
@@ -387,61 +433,83 @@ script that the table names.
      - Units and value
      - Reason
    * - Utilization (``CORE_UTILIZATION``)
-     - 40 by default, 20 for ``kw_msgsplit`` and ``kw_ctx``, 30 for ``kw_ingress``, 35 for
-       ``kw_state``, 25 for ``kw_instcam`` and ``kw_extract``
-     - A unit with many ports for its logic needs a die edge that holds every pin. The two
-       congested units need spare tracks (see `Routing congestion`_).
-   * - Placement density (``PLACE_DENSITY``)
-     - 0.60 by default, 0.45 for ``kw_instcam`` and ``kw_extract``
-     - Spare tracks for detailed routing in the two congested units.
-   * - Global route layer adjustment (``KW_LAYER_ADJUSTMENT``, ``syn/pnr/fastroute.tcl``)
-     - 0.25 by default, 0.40 for ``kw_instcam`` and ``kw_extract``
-     - Global route derates every layer, to leave the detailed router spare tracks.
+     - 40 by default, 20 for ``kw_msgsplit`` and ``kw_ctx``, 25 for ``kw_ingress``, ``kw_instcam``
+       and ``kw_extract``, 35 for ``kw_state``
+     - A unit with many ports for its logic needs a die edge that holds every pin at the placer's
+       spacing. ``kw_instcam`` and ``kw_extract`` also need spare routing tracks, as below.
+   * - Placement density (``PLACE_DENSITY``) and global route layer adjustment
+       (``KW_LAYER_ADJUSTMENT``, ``syn/pnr/fastroute.tcl``)
+     - 0.60 and 0.25 by default, 0.45 and 0.40 for ``kw_instcam`` and ``kw_extract``
+     - At utilization 40, density 0.60 and an adjustment of 0.25 these two units left 813 and
+       1,627 detailed route violations after more than three hours, with every allowed M2 track
+       full in 6 to 9% of their gcells. Their wiring comes from the logic. In ``kw_instcam`` the
+       commit key, lookup key and key readback buses cross the whole entry array, and in
+       ``kw_extract`` the E3 field gather from the 32-byte window takes half of the wire.
    * - Repair margins (``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``)
      - 20 ps for setup, 10 ps for hold, 0 ps for hold in ``kw_state``
-     - In ``kw_state`` a 10 ps margin makes the first hold repair pass visit about 4,000
-       endpoints one buffer at a time, and the port paths that need a second pass wait behind
-       them.
+     - In ``kw_state`` about 4,000 endpoints are within 10 ps of hold after clock tree synthesis,
+       and a 10 ps margin makes the first repair pass visit each of them while the port paths that
+       need a second pass wait.
    * - Buffer cap of the repair (``syn/pnr/repair.tcl``)
      - as many buffers as the unit has instances
-     - Every port that reaches a flop through no logic needs hold buffers of its own.
-   * - Hold check after global route (``syn/pnr/post_grt.tcl``, ``KW_POST_GRT_HOLD_MARGIN``)
-     - every unit, 10 ps
-     - The incremental route after the repair of the flow can move hold by 20 ps or more near the
-       RAM tiles. While any endpoint is negative with global route parasitics, hold is repaired
-       to 10 ps and the changed nets are routed again, at most three times.
+     - Every port that reaches a flop through no logic needs hold buffers of its own, and
+       ``kw_ingress`` has about 3,000 such ports for about 11,000 instances.
+   * - Hold check after global route (``syn/pnr/post_grt.tcl``, ``KW_POST_GRT_HOLD_FLOOR``,
+       ``KW_POST_GRT_HOLD_MARGIN``)
+     - floor 0 and margin 10 ps by default, floor 20 ps and margin 30 ps in ``kw_state``, floor
+       15 ps and margin 25 ps in ``kw_node``
+     - While the worst endpoint is under the floor with global route parasitics, hold is repaired
+       to the margin and the changed nets are routed again, at most three times. The incremental route after the repair of the flow can move hold by 20 ps or more near the
+       RAM tiles, and the extracted parasitics of sign-off take up to 15 ps of the margin left
+       with global route parasitics. ``kw_state`` lost that much on paths into its RAM tiles and
+       from ``ram_read_i``, and ``kw_node`` missed by 0.3 ps on ``readback_o``. A floor of 15 ps on
+       ``kw_ingress`` added 3,500 hold buffers and stopped global route on congestion, so the
+       other units keep a floor of 0.
    * - Output port hold margin (``KW_PORT_HOLD_MARGIN``, ``syn/pnr/post_grt.tcl``)
-     - 0 by default, 25 ps for ``kw_extract``
-     - After the hold check, the output ports are repaired once more with the minimum output
-       delay of every output lowered by 25 ps, and the changed nets are routed again. The script
-       then reads ``syn/kw.sdc`` again, so the later stages and sign-off use the constraints of
-       the repository. It closed the hold miss of ``kw_extract`` (see `kw_extract`_).
+     - 25 ps for every unit
+     - After the hold check the output ports are repaired once more with the minimum output delay
+       lowered by 25 ps, and the changed nets are routed again. ``kw_extract`` lost 15 ps of hold on
+       its field outputs to the extracted parasitics. Only the repair sees the lowered delay,
+       because the script reads ``syn/kw.sdc`` again after it.
    * - RAM tile channels (``KW_MACRO_CHANNEL``, ``syn/pnr/macros.tcl``)
      - 10 um by default, 20 um for ``kw_state``
-     - The 20 RAM tiles of ``kw_state`` are placed as a fixed grid in the middle of the core, with
-       a routing channel on the pin side of each column. At 10 um the detailed route of
-       ``kw_state`` found no path for 19 nets, and at 20 um for 18 (see `kw_state`_).
+     - The tiles are placed as a fixed grid in the middle of the core, with a routing channel on
+       the pin side of each column. Each column of four ``kw_state`` tiles brings about 800 M4
+       pins onto one edge, and with 10 um channels its detailed route found no path for 19 nets
+       next to them.
+   * - RAM tile origins on the track grid (``syn/pnr/macros.tcl``)
+     - every unit with tiles
+     - Every tile pin lies on M4, 48 nm apart from a 12 nm offset, so it is on an M4 track only
+       when the tile origin is a multiple of 48 nm. With the origins rounded to the placement rows
+       alone every pin was off the tracks, and the detailed route of ``kw_state`` found no path
+       for 18 or 19 nets next to the tile pins at either channel width.
    * - Constant propagation into kept blocks (``SYNTH_OPT_HIER``)
      - ``kw_node``
-     - Without it about half of the cells of ``kw_node_tree`` selected and compared constant bins
-       (see `kw_node`_).
+     - ``kw_node`` pads the bins of its features to 32 feature codes with zeros. Mapped without
+       those constants, about half of the cells of ``kw_node_tree`` selected and compared constant
+       bins, which timing sees as constant and ``repair_design`` skips, so about 2,300 pins stayed
+       over the slew limit.
 
-Layouts of the release round
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit was laid out again on the RTL of commit 674f59d with the current ``syn/kw.sdc``, from
-``make pnr UNIT=<unit> NUM_CORES=<n>`` (1 to 4 threads) on an 8-core, 23 GB machine that ran up to
-six layouts and the simulation builds of other work at once. Every output port is repaired once
-more after global route with a minimum output delay 25 ps below that of ``syn/kw.sdc``
-(``KW_PORT_HOLD_MARGIN``). ``kw_state`` is repaired after global route whenever its worst hold slack
-is under 20 ps, to 30 ps, and ``kw_node`` under 15 ps, to 25 ps. The other units are repaired only
-on negative hold, to 10 ps.
+Layout results
+~~~~~~~~~~~~~~
 
-.. list-table:: ``make pnr UNIT=<unit>`` of the release round
+The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` (lines ``pnr: <unit>: <n> cells`` and
+``pnr: <corner> <check> worst slack``), on an 8-core, 23 GB machine shared with other layouts and
+simulation builds. Slack is the worst slack with the total negative slack in brackets, in ps.
+Cells include the buffers that the flow inserts, and area is that of cells and RAM tiles. Each row
+names the RTL commit that it laid out and the hold clock uncertainty of ``syn/kw.sdc`` that it was
+signed off with. Every row below is of RTL 674f59d with the 50 ps hold uncertainty of the earlier
+``syn/kw.sdc``. The RTL of ``kw_ctx`` has changed since its row, and ``kw_state`` has no finished
+layout on RTL 674f59d (see `Layouts that miss`_).
+
+.. list-table:: ``make pnr UNIT=<unit>``
    :header-rows: 1
 
    * - Unit
      - Build
+     - RTL
+     - Hold uncertainty
      - Cells
      - Area (um2)
      - Setup WC
@@ -454,6 +522,8 @@ on negative hold, to 10 ps.
      - Result
    * - ``kw_msgsplit``
      - ``KW_CFG_PNR``
+     - 674f59d
+     - 50 ps
      - 4,157
      - 433
      - +453.2
@@ -466,6 +536,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_ctx``
      - ``KW_CFG_PNR``
+     - 674f59d
+     - 50 ps
      - 7,801
      - 904
      - +1,274.4
@@ -475,9 +547,11 @@ on negative hold, to 10 ps.
      - 0
      - 68 min
      - 2.9 GB
-     - pass
+     - pass (RTL changed since)
    * - ``kw_node``
      - ``KW_CFG_PNR_REDUCED``
+     - 674f59d
+     - 50 ps
      - 19,173
      - 2,246
      - +164.3
@@ -490,6 +564,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_tree``
      - ``KW_CFG_PNR_REDUCED``
+     - 674f59d
+     - 50 ps
      - 20,749
      - 2,531
      - +328.9
@@ -502,6 +578,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_feature``
      - ``KW_CFG_PNR_REDUCED``
+     - 674f59d
+     - 50 ps
      - 25,924
      - 2,875
      - +767.5
@@ -514,6 +592,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_binner``
      - ``KW_CFG_PNR_REDUCED``
+     - 674f59d
+     - 50 ps
      - 25,269
      - 2,872
      - +600.5
@@ -526,6 +606,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_csr``
      - ``KW_CFG_PNR``
+     - 674f59d
+     - 50 ps
      - 25,250
      - 2,994
      - +1,367.0
@@ -538,6 +620,8 @@ on negative hold, to 10 ps.
      - pass
    * - ``kw_instcam``
      - ``KW_CFG_PNR_REDUCED``
+     - 674f59d
+     - 50 ps
      - 34,988
      - 4,592
      - +153.1
@@ -548,32 +632,10 @@ on negative hold, to 10 ps.
      - 57 min
      - 13.2 GB
      - pass
-   * - ``kw_extract``
-     - ``KW_CFG_PNR_REDUCED``
-     - 40,770
-     - 4,453
-     - +479.3
-     - +1,378.5
-     - +54.8
-     - -1.2 (-1.2)
-     - 0
-     - 199 min
-     - 12.8 GB
-     - miss: hold at BC
-   * - ``kw_align``
-     - ``KW_CFG_PNR``
-     - 27,698
-     - 3,463
-     - +557.9
-     - +714.1
-     - +43.5
-     - -0.5 (-0.5)
-     - 0
-     - 82 min
-     - 7.5 GB
-     - miss: hold at BC
    * - ``kw_ingress``
      - ``KW_CFG_PNR``
+     - 674f59d
+     - 50 ps
      - 17,311
      - 2,112
      - +314.9
@@ -583,493 +645,81 @@ on negative hold, to 10 ps.
      - 0
      - 137 min
      - 5.7 GB
-     - miss: hold at BC
-
-Time of stages is the sum of the stage logs; for ``kw_binner`` and ``kw_instcam`` it includes the
-detailed route that the kernel killed for memory, after which ``make pnr PNR_RESUME=1`` continued
-from global route. ``kw_instcam`` closes its side of the CAM to state RAM crossing after layout
-with the load of the 20 RAM address pins in ``syn/kw.sdc`` (+153.1 ps setup at WC), which its
-``make synth-unit`` netlist missed by 127.2 ps with an unsized output gate.
-
-* ``kw_ingress``: the first attempt ran the hold repair after global route with a floor of 15 ps for
-  every unit. It found 2,523 endpoints under 25 ps with a worst slack of +10.0 ps, inserted 3,500
-  hold buffers (12.5% more area) and stopped in the incremental global route on congestion
-  (``GRT-0232``). The floor is now 0 for every unit except ``kw_state`` and ``kw_node``, and
-  ``kw_ingress`` runs at a utilization of 25. The second attempt (in the table) misses hold at the
-  fast corner by 7.1 ps, which ends its two attempts.
-* ``kw_extract`` and ``kw_align`` miss hold at the fast corner by 1.2 and 0.5 ps on their first
-  attempt of this round. No second attempt was run.
-* ``kw_state``: the second attempt of this round. Its repair after global route took two passes and
-  123 minutes (-15.8 ps, then +26.6 ps over 6,263 endpoints), and left +101.3 ps of setup slack. Its
-  detailed route was run again from global route and had not finished when this page was written,
-  so ``kw_state`` has no layout on this RTL.
-
-Layout results
-~~~~~~~~~~~~~~
-
-The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` runs. Slack is the worst slack with
-the total negative slack in brackets, in ps. Cells include the buffers that the flow inserts, and
-area is that of cells and RAM tiles. The layouts of this round ran on this RTL, at ``NUM_CORES=2``
-(``kw_state`` 4) on an 8-core machine shared with other layouts, syntheses, simulations and a
-gate-level run, and were signed off against the current ``syn/kw.sdc``. The stages of ``kw_state``
-ran with the constraints of the earlier round, and only its sign-off was run again with the
-current ones (see `kw_state`_). The ``kw_ctx`` layout ran with the output loads of ``syn/kw.sdc``
-before they were set from the shipped fan-out data, and its sign-off was run again with the current
-ones, with the same slacks.
-
-.. list-table:: ``make pnr UNIT=<unit>`` of this round
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Cells
-     - Area (um2)
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - Router violations
-     - Time
-     - Memory
-     - Result
-   * - ``kw_ctx``
-     - ``KW_CFG_PNR``
-     - 7,094
-     - 851
-     - +1,347.8 (0)
-     - +1,793.5 (0)
-     - +37.3 (0)
-     - +3.3 (0)
-     - 0
-     - 32 min
-     - 2.5 GB
-     - pass
-   * - ``kw_node``
-     - ``KW_CFG_PNR_REDUCED``
-     - 17,515
-     - 2,126
-     - +163.5 (0)
-     - +679.2 (0)
-     - +66.0 (0)
-     - -0.3 (-0.3)
-     - 0
-     - 66 min
-     - 4.9 GB
-     - miss by 0.3 ps of hold at the fast corner, on the output ``readback_o[36]``
-   * - ``kw_tree``
-     - ``KW_CFG_PNR_REDUCED``
-     - 20,623
-     - 2,522
-     - +326.1 (0)
-     - +661.6 (0)
-     - +54.3 (0)
-     - +5.7 (0)
-     - 0
-     - 102 min
-     - 6.4 GB
-     - pass
-   * - ``kw_state``
-     - ``KW_CFG_PNR``
-     - 46,040
-     - 11,359
-     - +216.5 (0)
-     - +483.3 (0)
-     - +15.8 (0)
-     - -5.0 (-33.9)
-     - 0
-     - 122 min
-     - 17.1 GB
-     - miss by 5.0 ps of hold at the fast corner (sixth attempt, tiles on the track grid)
-
-The table below gives the layouts of the earlier round. They ran with the earlier constraints
-(every input driven ideally and every output loaded with 3 fF), and none of them was signed off
-against the current ones. The RTL of ``kw_csr``, ``kw_feature``, ``kw_binner``, ``kw_tree``,
-``kw_instcam``, ``kw_extract``, ``kw_ctx`` and ``kw_node`` has changed since, so their rows are not
-current, and the rows of ``kw_msgsplit``, ``kw_ingress`` and ``kw_align`` are current for the RTL
-but not for the constraints. The layouts of ``kw_binner``, ``kw_csr`` and ``kw_feature`` of this
-round were started and stopped before detailed routing to free the memory of the machine.
-
-The ``kw_msgsplit``, ``kw_ctx``, ``kw_ingress``, ``kw_csr``, ``kw_align`` and ``kw_feature`` runs
-and the earlier attempts of ``kw_state`` predate the hold check after global route, which acts
-only where hold is negative after global route. They also predate the split of the node to tree
-crossing in ``syn/kw.sdc``, which does not touch their ports. The ``kw_csr`` row comes from a run
-on the same ``kw_csr`` RTL and flow settings, made before the front-end constraints of
-``syn/kw.sdc`` changed, which do not apply to its ports.
-
-The ``kw_state`` row comes from its fifth attempt, with the 20 um channels of ``syn/config.mk``.
-
-.. list-table:: ``make pnr UNIT=<unit>`` of the earlier round
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Cells
-     - Area (um2)
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - Router violations
-     - Time
-     - Memory
-     - Result
-   * - ``kw_msgsplit``
-     - ``KW_CFG_PNR``
-     - 3,832
-     - 409
-     - +485.2 (0)
-     - +950.8 (0)
-     - +45.8 (0)
-     - +5.5 (0)
-     - 0
-     - 29 min
-     - 1.9 GB
-     - pass
-   * - ``kw_ctx``
-     - ``KW_CFG_PNR``
-     - 6,921
-     - 827
-     - +1,268.9 (0)
-     - +1,775.5 (0)
-     - +52.5 (0)
-     - +5.3 (0)
-     - 0
-     - 49 min
-     - 3.0 GB
-     - pass
-   * - ``kw_ingress``
-     - ``KW_CFG_PNR``
-     - 16,943
-     - 2,079
-     - +332.3 (0)
-     - +884.3 (0)
-     - +51.5 (0)
-     - +3.8 (0)
-     - 0
-     - 112 min
-     - 4.4 GB
-     - pass
-   * - ``kw_csr``
-     - ``KW_CFG_PNR``
-     - 22,100
-     - 2,690
-     - +1,296.4 (0)
-     - +1,770.9 (0)
-     - +53.3 (0)
-     - +6.2 (0)
-     - 0
-     - 124 min
-     - 6.7 GB
-     - pass, from an earlier run on the same RTL and settings
-   * - ``kw_align``
-     - ``KW_CFG_PNR``
-     - 27,753
-     - 3,467
-     - +547.4 (0)
-     - +707.5 (0)
-     - +47.8 (0)
-     - +4.7 (0)
-     - 0
-     - 144 min
-     - 6.8 GB
-     - pass
-   * - ``kw_feature``
-     - ``KW_CFG_PNR_REDUCED``
-     - 26,279
-     - 2,899
-     - +794.4 (0)
-     - +1,561.5 (0)
-     - +37.7 (0)
-     - +4.8 (0)
-     - 0
-     - 156 min
-     - 6.3 GB
-     - pass
-   * - ``kw_binner``
-     - ``KW_CFG_PNR_REDUCED``
-     - 22,151
-     - 2,597
-     - +569.5 (0)
-     - +1,371.1 (0)
-     - +38.3 (0)
-     - +2.0 (0)
-     - 0
-     - 120 min
-     - 6.6 GB
-     - pass
-   * - ``kw_tree``
-     - ``KW_CFG_PNR_REDUCED``
-     - 19,954
-     - 2,444
-     - +299.2 (0)
-     - +651.7 (0)
-     - +56.4 (0)
-     - +5.1 (0)
-     - 0
-     - 108 min
-     - 6.1 GB
-     - pass, laid out with the earlier even split of ``dirs_t`` (+689.2 and +1,041.7 ps setup
-       then) and signed off again against the current split
-   * - ``kw_instcam``
-     - ``KW_CFG_PNR_REDUCED``
-     - 34,545
-     - 4,544
-     - +253.1 (0)
-     - +754.8 (0)
-     - +48.0 (0)
-     - +5.1 (0)
-     - 0
-     - 195 min
-     - 11.5 GB
-     - pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40)
+     - miss, hold at BC
    * - ``kw_extract``
      - ``KW_CFG_PNR_REDUCED``
-     - 41,450
-     - 4,518
-     - +441.3 (0)
-     - +1,334.6 (0)
-     - +52.9 (0)
-     - +2.7 (0)
+     - 674f59d
+     - 50 ps
+     - 40,770
+     - 4,453
+     - +479.3
+     - +1,378.5
+     - +54.8
+     - -1.2 (-1.2)
      - 0
-     - 125 min of stages, 159 min in all
-     - 13.4 GB
-     - pass (third attempt, utilization 25, density 0.45, layer adjustment 0.40, output port
-       hold margin 25 ps). The second attempt, without the port margin, missed hold at the fast
-       corner by 5.2 ps (total -24.9 ps)
-   * - ``kw_state``
+     - 199 min
+     - 12.8 GB
+     - miss, hold at BC
+   * - ``kw_align``
      - ``KW_CFG_PNR``
-     - 49,518 at global route, before the hold check
-     - 11,294 before the hold check
-     - +186.7 (0) at global route, worst of both corners
-     - not reported
-     - not reported
-     - +7.7 (0) at global route, worst of both corners
-     - detailed route stopped by 18 unroutable nets
-     - 103 min to global route, 34 min of detailed routing
-     - 14.1 GB
-     - miss (fifth attempt, 20 um channels): the detailed router found no path for 18 nets next
-       to the pins of one column of RAM tiles. The fourth attempt (10 um channels) had +211.7 ps
-       setup and +8.2 ps hold at global route and 19 such nets
-   * - ``kw_node``
-     - ``KW_CFG_PNR_REDUCED``
-     - 17,481
-     - 2,128
-     - +171.0 (0)
-     - +664.1 (0)
-     - +49.7 (0)
-     - +5.9 (0)
+     - 674f59d
+     - 50 ps
+     - 27,698
+     - 3,463
+     - +557.9
+     - +714.1
+     - +43.5
+     - -0.5 (-0.5)
      - 0
-     - 111 min
-     - 5.4 GB
-     - pass (third attempt, constants propagated into ``kw_node_tree``)
+     - 82 min
+     - 7.5 GB
+     - miss, hold at BC
 
-Every unit that passes ends with 2.0 to 6.2 ps of hold slack at the fast corner, below the 10 ps
-that the repair aims for, because the OpenRCX parasitics of sign-off take about half of the margin.
-In ``kw_extract`` they took all of it on the output ports until those were given 25 ps more (see
-`kw_extract`_).
-The hold repair adds 1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or
-from a flop to a port through no logic. ``syn/kw.sdc`` takes the port-delay reference from the
-first flop of the unit by name, which in ``kw_state`` arrived 27 ps earlier than the endpoint flop.
-A hold uncertainty of its own, with a written reason, would cut the buffers, and it has not been
-tried. Every unit that passes has no slew or capacitance violation at sign-off.
+Time of stages is the sum of the stage logs. For ``kw_binner`` and ``kw_instcam`` it includes a
+detailed route that the kernel stopped for memory, after which ``make pnr PNR_RESUME=1`` continued
+from global route.
 
-kw_binner and kw_tree
-~~~~~~~~~~~~~~~~~~~~~
+At the fast corner the passing layouts end with 4.6 to 18.4 ps of hold slack. The hold repair adds
+1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port
+through no logic, which the 20 ps hold requirement at the ports and the 50 ps hold uncertainty of
+these layouts asked for. The sign-off of ``kw_ctx`` found 15 input pins over the slew limit, all
+behind an ``INVx1`` port driver.
 
-``kw_binner`` and ``kw_tree`` ran through in one ``make pnr`` each. Their make runs reported a
-failure after the sign-off had passed, because ``scripts/orfs.sh`` was changed while they ran and
-bash read the changed file at the old offset. ``kw_tree`` was then signed off again against the
-current constraints with the sign-off step of ``make pnr`` (``syn/pnr/report.tcl`` on the routed
-database).
+Layouts that miss
+~~~~~~~~~~~~~~~~~
 
-Routing congestion
-~~~~~~~~~~~~~~~~~~
+Each unit gets two attempts, and a unit that still misses is listed with its best figure. The
+misses below are of RTL 674f59d with the 50 ps hold uncertainty.
 
-``kw_instcam`` and ``kw_extract`` did not finish detailed routing in their earlier attempts at
-utilization 40, density 0.60 and the default layer adjustment of 0.25. Their violations fell on
-every pass, but 813 and 1,627 were left after more than three hours. Global route had no overflow,
-but it filled every allowed M2 track in 6 to 9% of the gcells.
-
-The wiring comes from the logic rather than from one region. In ``kw_instcam`` the 64 key flops of
-each entry sit together while every key bit reaches all entries, so the commit key and entry
-selects (26% of the global route wire), the lookup key (17%) and the key readback multiplexer (23%)
-cross the whole array, against 10% for the compare. In ``kw_extract`` the E3 field gather, 64 byte
-multiplexers of 32 inputs fed by the 256-bit window, takes 55% of the wire, and the densest gcells
-are at the west edge where the window enters. 77% of the violations of the first detailed route
-pass in ``kw_instcam`` are on M2, mostly end-of-line spacing next to cell pins. The M2 figures and
-these shares were measured by hand with OpenROAD on the global route databases and detailed route
-reports of these layouts, outside the make targets.
-
-With utilization 25, density 0.45 and a layer adjustment of 0.40 both units routed.
-
-.. list-table:: Detailed route violations after each pass, ``make pnr UNIT=<unit>``
+.. list-table::
    :header-rows: 1
 
    * - Unit
-     - Utilization, density, layer adjustment
-     - Violations after each pass
-     - Result
-   * - ``kw_instcam``, earlier attempts
-     - 40, 0.60, 0.25
-     - falling on every pass, 813 left after more than three hours
-     - stopped
-   * - ``kw_instcam``, third attempt
-     - 25, 0.45, 0.40
-     - 6,813, 810, 356, 2, 0
-     - pass
-   * - ``kw_extract``, earlier attempts
-     - 40, 0.60, 0.25
-     - falling on every pass, 1,627 left after more than three hours
-     - stopped
-   * - ``kw_extract``, second attempt
-     - 25, 0.45, 0.40
-     - 9,168, 1,219, 624, 8, 0
-     - hold miss at the fast corner
-   * - ``kw_extract``, third attempt
-     - 25, 0.45, 0.40, output port hold margin 25 ps
-     - 9,173, 1,073, 653, 17, 0
-     - pass
-
-kw_extract
-~~~~~~~~~~
-
-The second attempt of ``kw_extract`` routed with no violation and met setup, but missed hold at
-the fast corner after sign-off by 5.2 ps (total -24.9 ps). The failing paths run from the
-``field_o`` flops through an inverter and the output buffer to the ``field_o`` ports, against the
-20 ps hold requirement at the port and the 50 ps clock uncertainty. The hold repair of the flow
-left them at its 10 ps margin with global route parasitics, and the OpenRCX parasitics of sign-off
-took at least 15 ps of that. Its detailed route was paused twice, for about 17 minutes each, to
-keep three detailed routes within the memory of the machine.
-
-``syn/config.mk`` now sets ``KW_PORT_HOLD_MARGIN`` to 25 for ``kw_extract``, so its output ports
-are repaired once more at global route with the minimum output delay lowered by 25 ps. In the
-third attempt (``make pnr UNIT=kw_extract NUM_CORES=4``) that repair found 673 of the 911 outputs
-short of the lowered requirement, at worst by 15.0 ps, and inserted 673 buffers. With the
-constraints of ``syn/kw.sdc`` read again, hold was +10.1 ps and setup +398.4 ps at global route.
-The detailed route took 71 minutes and ended with no violation, and sign-off gave +2.7 ps of hold
-at the fast corner. The first start of this attempt stopped at global route, because the step read
-``SDC_FILE``, which ORFS passes to synthesis only. The step now reads ``KW_SDC_FILE``, and the
-layout was resumed from its clock tree (``make pnr UNIT=kw_extract NUM_CORES=4 PNR_RESUME=1``),
-which only the global route step and the stages after it depend on.
-
-kw_state
-~~~~~~~~
-
-``kw_state`` repairs hold after clock tree synthesis to zero slack. At global route the repair of
-the flow ends at +0.03 ps, but the incremental route after it leaves RAM write pins at -23.4 ps at
-the fast corner (``pending_words_q[333]`` to the ``wdata_in[13]`` pin of a tile). The check after
-global route repairs hold with the global route parasitics to the usual 10 ps margin and routes the
-changed nets again.
-
-.. list-table:: Hold check after global route, fourth attempt of ``make pnr UNIT=kw_state``
-   :header-rows: 1
-
-   * - Pass
-     - Worst hold slack before the pass (ps)
-   * - 1
-     - -23.4
-   * - 2
-     - -8.3
-   * - 3
-     - -2.9
-   * - after the third
-     - +8.2
-
-After the check the setup slack was +211.7 ps, and 6 pins were over the slew limit. The fourth
-attempt repeated these figures of an earlier attempt exactly, and its check took 44 minutes.
-
-Its detailed route then stopped after 14 minutes with ``DRT-0255``. The maze router found no path
-for 19 nets, all in routing boxes at x = 103.7 to 107.7 um. That is the 10 um channel on the pin
-side of the grid column that holds the tiles ``u_state_ram.g_row[1].g_column[0]`` to ``[3]``. The
-failing pins are their ``wdata_in``, ``wmask_in``, ``rdata_out``, ``waddr_in`` and ``rclk`` pins and
-two cells next to them. Each column of four tiles brings about 800 pins, all on M4 on one edge,
-into a channel 10 um wide, and the router also warned that no routing track passes through the
-centre of at least 1,000 tile pins. The detailed route was run with 5 threads after the layout was
-resumed from its global route (``make pnr UNIT=kw_state PNR_RESUME=1``), because the first 2-thread
-start of it was stopped to give it the cores of a paused route.
-
-The fifth attempt (``make pnr UNIT=kw_state NUM_CORES=4``) widened every channel to 20 um
-(``KW_MACRO_CHANNEL``). It reached global route in 103 minutes with +186.7 ps of setup slack, and
-its hold check after global route needed two passes (-8.2 ps, then +7.7 ps, with 2,008 buffers).
-The detailed route stopped after 34 minutes with ``DRT-0255`` again, at 14.1 GB. The router found
-no path for 18 nets, all in routing boxes at x = 91.8 to 95.8 um, which hold the pin edge of the
-column at x = 94.2 um (``u_state_ram.g_row[0].g_column[4]`` to ``[7]``). The wider channel did not
-help, because the failures sit within 2.5 um of the pins, and in both attempts they fell on the
-column whose channel holds the centre of the core.
-
-The router warns that the pins of the tiles are not on its routing grid (``DRT-0418`` and
-``DRT-0419``, 1,000 warnings each before the log limit). The pins of ``fakeregfile_128x64`` are
-on M4, whose tracks have a pitch of 48 nm from an offset of 12 nm, and a pin lies on a track when
-its tile starts on a multiple of 48 nm. ``syn/pnr/macros.tcl`` rounds each tile origin to the
-placement row height of 270 nm only. The four rows of tiles start at y = 18.09, 53.73, 89.37 and
-125.01 um, none a multiple of 48 nm, so every tile pin sits off the M4 tracks and needs an off-grid
-access next to about 800 other pins. Snapping the tile origins to the track grid as well
-(a multiple of 2.16 um in y) was the next step.
-
-``syn/pnr/macros.tcl`` now snaps every tile origin to the placement sites and rows and to multiples
-of 48 nm in both axes, so every tile pin lies on an M4 track and its access point on an M5 track.
-The column and row pitches of the grid are rounded up to multiples of 0.432 um and 2.16 um, so
-every tile keeps the snap. The sixth attempt (``make pnr UNIT=kw_state NUM_CORES=4``, with the
-20 um channels) placed the tiles at x = 37.152 to 151.200 um and y = 17.280 to 127.440 um. The
-router gave no ``DRT-0418`` or ``DRT-0419`` warning, and the detailed route ended with no violation
-(12,139, 1,418 and then 0 after its last pass) in 69 minutes at 17.9 GB. The hold check after
-global route needed two passes (-2.9 ps, then +8.0 ps) and left setup at +179.8 ps. The layout
-stages ran with the constraints of the earlier round (ideal input drive, 3 fF output loads), and
-the sign-off step was run again on the routed layout with the current ``syn/kw.sdc``.
-
-.. list-table:: Sign-off of the sixth attempt of ``kw_state``
-   :header-rows: 1
-
-   * - Constraints
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - Slew violations
-   * - earlier round
-     - +222.3
-     - +485.6
-     - -2.3 (-2.3)
-     - -11.7 (-81.3)
-     - 3
-   * - current ``syn/kw.sdc``
-     - +216.5
-     - +483.3
-     - +15.8
-     - -5.0 (-33.9)
-     - 49
-
-The layout has 46,040 cells and no router violation. With the current constraints it misses hold
-at the fast corner on ``read_index_q[7]`` from ``ram_read_i[7]`` (-5.0 ps) and on the write data
-and address pins of the tiles ``u_state_ram.g_row[1].g_column[5]`` and
-``u_act_lookup_ram.g_row[0].g_column[0]`` (-3.5 to -1.5 ps). The OpenRCX parasitics took up to
-13 ps from the +8.0 ps that the global route check left. The netlist that ``scripts/extract_unit.tcl``
-writes for ``kw_state`` from this RTL is the same, character for character, as the one laid out.
-
-A hold repair after detailed routing was tried on a copy of this layout and is not part of the flow.
-With the OpenRCX parasitics of both corners it repaired hold to a 10 ps margin (600 cells added,
-747 endpoints under the margin), legalized the new buffers with the routed cells fixed, and routed
-the 1,280 changed nets again with an incremental global route and ``detailed_route``. The first
-pass of that detailed route went from no violation at 20% to over 500,000 at 30%, in both tries,
-and was stopped. The cause was not found.
-
-kw_node
-~~~~~~~
-
-``kw_node`` missed setup in its first attempt with the even split of the node to tree crossing
-(-54.0 ps during the repair at global route, on all 63 ``dirs_o`` bits, from the context id of
-``slot_i``). The routed ``kw_tree`` needs about 650 ps of its side, so ``syn/kw.sdc`` gives
-``kw_node`` 1,780 ps from the clock edge (which includes the 556 ps port delay of ``slot_i``) and
-``kw_tree`` 1,000 ps.
-
-In the second attempt 2,296 pins inside the kept ``kw_node_tree`` were over the 320 ps slew limit,
-and ``repair_design`` repaired none of them. ``kw_node`` pads the bins of its features to 32
-feature codes with zeros, and hierarchical synthesis mapped ``kw_node_tree`` without those
-constants, so about half of its cells selected and compared constant bins fed from tie cells.
-Timing treats such nets as constant, and ``repair_design`` skips a constant driver.
-``syn/config.mk`` now sets ``SYNTH_OPT_HIER`` for ``kw_node``, so that ORFS propagates the constants
-into the kept block before mapping. The unit shrinks from 34,222 to 16,688 cells at synthesis and
-has no slew violation after placement, clock tree synthesis or global route.
+     - Attempts
+     - Best figure
+     - Attempts in detail
+   * - ``kw_ingress``
+     - 2
+     - hold at BC -7.1 ps (total -28.0 ps)
+     - The first attempt repaired hold after global route below a floor of 15 ps, inserted 3,500
+       hold buffers (12.5% more area) over 2,523 endpoints and stopped in the incremental global
+       route on congestion (``GRT-0232``). The second, at utilization 25 and a floor of 0, gave
+       the row above.
+   * - ``kw_extract``
+     - 1
+     - hold at BC -1.2 ps
+     - No second attempt was run on RTL 674f59d.
+   * - ``kw_align``
+     - 1
+     - hold at BC -0.5 ps
+     - No second attempt was run on RTL 674f59d.
+   * - ``kw_state``
+     - 2
+     - no finished layout
+     - The second attempt repaired hold after global route in two passes and 123 minutes (-15.8 ps,
+       then +26.6 ps over 6,263 endpoints) and left +101.3 ps of setup. Its detailed route did not
+       finish. The best finished layout of ``kw_state``, of an RTL before 674f59d, missed hold at
+       the fast corner by 5.0 ps (total -33.9 ps) and had 49 input pins over the slew limit.
 
 Reduced layout build
 ~~~~~~~~~~~~~~~~~~~~

@@ -43,6 +43,8 @@ set kw_binner_lane_selects {g_row*.select_lane_q* g_row*.select_present_q*}
 
 # With one tree at the reduced layout build, the leaf registers of kw_tree feed no carry-save row
 # and keep their own name (leaf_q).
+# The row registers of the state RAM and of the INST_ACT lookup RAM in kw_state sample the same
+# address bit, so synthesis merges them and keeps either name.
 set kw_stage_map [subst -nocommands -nobackslashes {
   E0 kw_ingress {tvalid_q* data_q* keep_q* last_q* user_q*} {}
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
@@ -53,7 +55,7 @@ set kw_stage_map [subst -nocommands -nobackslashes {
   E2 kw_extract {slot_o* key_o*|key_q* select_o* gather_q* count_o*} {}
   E3 kw_extract {field_o*} {slot_o* key_o* select_o*}
   E3 kw_instcam {slot_o*} {}
-  E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*
+  E3 kw_state {read_valid_q* read_index_q* read_entry_valid_q* u_act_lookup_ram.read_row_q*|u_state_ram.read_row_q*
                u_state_ram.*/raddr_in* u_state_ram.*/ren_in u_act_lookup_ram.*/raddr_in*
                u_act_lookup_ram.*/ren_in} {}
   E3 kw_feature {*_e3*} {}

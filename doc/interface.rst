@@ -326,8 +326,13 @@ frame still see the frame's earlier updates, because their records are suppresse
 the frame.
 
 If ``INST_CAM[i]`` is committed (see `Live tables`_) after a message looked up entry i and before
-its frame's last beat has made the update take effect, the update is discarded. Later messages never
-see it.
+its frame's last beat has made the update take effect, the update is discarded and never reaches
+the state words. A later message of the same frame that hits entry i in a lookup before the commit
+still reads the discarded update, as it reads every earlier update of its frame. One that hits
+entry i in a lookup after the commit reads the words without it, starting from zero if the commit
+cleared them. With w, b and k as in the timing of live writes, where k is now the edge of the later
+message's key beat, its lookup comes after the commit if b + 8 <= k and before it if w >= k + 8.
+In between the order is free.
 
 Features
 ~~~~~~~~

@@ -54,6 +54,13 @@ package kw_tb_pkg;
     REG_IMG_WORDS
   } kw_reg_e;
 
+  // Where a lookup stands against a CAM commit that discards a held update of its frame
+  typedef enum int unsigned {
+    READ_PLAIN,
+    READ_BEFORE_COMMIT,
+    READ_AFTER_COMMIT
+  } kw_read_side_e;
+
   import "DPI-C" function int unsigned kw_reg_addr(
     input int unsigned reg_kind,
     input int unsigned index
@@ -316,6 +323,10 @@ package kw_tb_pkg;
     bit clear;
     int buy;
     int sell;
+
+    // Commit placed on an edge of the lookup window of message edge_message of its frame
+    int edge_message = -1;
+    bit edge_after;
   endclass
 
   // Frame content shared by replays
@@ -326,6 +337,7 @@ package kw_tb_pkg;
     bit fcs;
     bit [63:0] timestamp;
     kw_action actions[$];
+    kw_action edge_commit;
     int unsigned line;
   endclass
 
@@ -443,6 +455,7 @@ package kw_tb_pkg;
     string line;
     string word;
     kw_action pending[$];
+    kw_action pending_edge;
     kw_global current = base;
     int unsigned line_no = 0;
     fd = $fopen(path, "r");
@@ -470,7 +483,9 @@ package kw_tb_pkg;
         for (int i = 0; i < count; i++)
           fr.bytes[i] = byte'(hex_nibble(hex.getc(2 * i)) * 16 + hex_nibble(hex.getc(2 * i + 1)));
         fr.actions = pending;
+        fr.edge_commit = pending_edge;
         pending.delete();
+        pending_edge = null;
         it.frame = fr;
         items.push_back(it);
       end else if (word == "framing") begin
@@ -501,6 +516,22 @@ package kw_tb_pkg;
         act.valid = a[2][0];
         act.clear = a[3][0];
         pending.push_back(act);
+      end else if (word == "cam_edge") begin
+        kw_action act = new();
+        string side;
+        n = $sscanf(line, "%s %d %s %d %h %d %d", word, a[0], side, a[1], big, a[2], a[3]);
+        if (n != 7 || !(side inside {"before", "after"}) || pending_edge != null) begin
+          $fclose(fd);
+          return $sformatf("bad cam_edge line %0d", line_no);
+        end
+        act.kind = "cam";
+        act.edge_message = a[0];
+        act.edge_after = side == "after";
+        act.index = a[1];
+        act.key = big;
+        act.valid = a[2][0];
+        act.clear = a[3][0];
+        pending_edge = act;
       end else if (word == "act") begin
         kw_action act = new();
         n = $sscanf(line, "%s %d %d %d %d %d", word, a[0], a[4], a[1], a[2], a[3]);
@@ -544,6 +575,10 @@ package kw_tb_pkg;
     int raw_score;
     int buy;
     int sell;
+
+    // State read against a discarding commit, and whether the other side would change the record
+    kw_read_side_e read_side;
+    bit read_side_matters;
   endclass
 
   // State words of one instrument as the frame in progress leaves them, before its last beat
@@ -584,8 +619,10 @@ package kw_tb_pkg;
     // Discarded state updates that would have changed a word
     int unsigned lost_updates;
 
-    // Updates of the frame in progress by instrument, applied only at a good last beat
+    // Updates of the frame in progress by instrument, applied only at a good last beat, and those
+    // that a commit has already discarded
     kw_held_update held[int unsigned];
+    kw_held_update dropped[int unsigned];
     longint frame_end;
 
     // Held updates at good and errored last beats, and errored ones that would have changed a word
@@ -603,6 +640,7 @@ package kw_tb_pkg;
       foreach (cam_valid[i]) cam_valid[i] = 0;
       foreach (state[i, w]) state[i][w] = 0;
       held.delete();
+      dropped.delete();
       foreach (count[n]) count[n] = 0;
       seq = 0;
       write_ptr = 0;
@@ -637,6 +675,7 @@ package kw_tb_pkg;
           if (!held[wr.index].discard)
             error($sformatf("model: CAM commit to %0d (w %0d, b %0d) meets a held update that it does not discard",
                             wr.index, wr.w_edge, wr.b_edge));
+          dropped[wr.index] = held[wr.index];
           held.delete(wr.index);
         end
         cover_commit(wr.clear);
@@ -712,12 +751,31 @@ package kw_tb_pkg;
       return discard;
     endfunction
 
-    // Words of an instrument as a lookup sees them: the frame's own held update, else the state
-    function void read_state(int unsigned inst, output bit [63:0] words[StateWords]);
+    // Words of an instrument as a lookup sees them: the frame's own held update, else the state.
+    // Next to a commit that discards a held update of the frame, other gets the words that a
+    // lookup on the other side of that commit would see.
+    function void read_state(int unsigned inst, output bit [63:0] words[StateWords], output kw_read_side_e side,
+                             output bit [63:0] other[StateWords]);
+      side = READ_PLAIN;
+      other = state[inst];
       if (held.exists(inst)) begin
         words = held[inst].words;
         held[inst].read = 1;
-      end else words = state[inst];
+        if (held[inst].discard) begin
+          side = READ_BEFORE_COMMIT;
+          for (int j = write_ptr; j < writes.size(); j++)
+            if (writes[j].is_cam && writes[j].index == inst) begin
+              if (writes[j].clear) foreach (other[w]) other[w] = 0;
+              break;
+            end
+        end
+      end else begin
+        words = state[inst];
+        if (dropped.exists(inst)) begin
+          side = READ_AFTER_COMMIT;
+          other = dropped[inst].words;
+        end
+      end
     endfunction
 
     // Apply the frame's held updates at a good last beat, drop them all at an errored one
@@ -739,6 +797,7 @@ package kw_tb_pkg;
         end
       end
       held.delete();
+      dropped.delete();
     endfunction
 
     // Byte of a frame as an unsigned number
@@ -926,6 +985,7 @@ package kw_tb_pkg;
       acc.first_edge = fr.beat_edge[base / BeatBytes];
       acc.end_edge = end_edge;
       acc.frame_edge = fr.beat_edge[fr.beats_sent-1];
+      acc.frame_number = fr.number;
       acc.rec[63:35] = 29'(s);
       accepted.push_back(acc);
       sp = context_for(s);
@@ -976,6 +1036,47 @@ package kw_tb_pkg;
       return v;
     endfunction
 
+    static function int saturate_score(int raw);
+      if (raw > (1 << 21) - 1) return (1 << 21) - 1;
+      if (raw < -(1 << 21)) return -(1 << 21);
+      return raw;
+    endfunction
+
+    // Raw score of a message from its fields and the state words it read; quiet leaves coverage alone
+    static function int score_of(kw_ctx_cfg c, bit [64:0] value[Descs], bit feat_present[Features],
+                                 bit [63:0] words[StateWords], bit quiet);
+      int feat_value[Features];
+      int unsigned bin[Features];
+      int score;
+      for (int f = 0; f < Features; f++) begin
+        bit signed [66:0] x;
+        bit signed [66:0] sv;
+        if (!feat_present[f]) continue;
+        x = {{2{value[c.feat_desc[f]][64]}}, value[c.feat_desc[f]]};
+        sv = c.feat_state[f] ? {{3{words[c.feat_word[f]][63]}}, words[c.feat_word[f]]} : '0;
+        x = x - sv - 67'(signed'(c.feat_offset[f]));
+        x = x >>> c.feat_shift[f];
+        if (x > 67'sd32767) feat_value[f] = 32767;
+        else if (x < -67'sd32768) feat_value[f] = -32768;
+        else feat_value[f] = int'(x);
+        if (!quiet) cover_feature(x > 67'sd32767 ? 1 : x < -67'sd32768 ? -1 : 0);
+        bin[f] = 0;
+        foreach (c.thresholds[f][j]) if (c.thresholds[f][j] <= feat_value[f]) bin[f]++;
+      end
+      score = c.bias;
+      for (int tr = 0; tr < Cfg.trees; tr++) begin
+        int unsigned n = 0;
+        for (int step = 0; step < Cfg.depth; step++) begin
+          int unsigned f = c.node_feat[tr][n];
+          bit right = feat_present[f] ? (bin[f] > c.node_rank[tr][n]) : c.node_right[tr][n];
+          if (!quiet) cover_node(feat_present[f], right);
+          n = 2 * n + 1 + int'(right);
+        end
+        score += c.leaf[tr][n-TreeNodes];
+      end
+      return score;
+    endfunction
+
     function void evaluate(kw_frame fr, byte unsigned b[], int unsigned base, int unsigned present, int unsigned s,
                            int unsigned ctx, kw_ctx_cfg c, int t, longint end_edge, ref kw_expect frame_records[$]);
       bit delivered[Descs];
@@ -983,8 +1084,6 @@ package kw_tb_pkg;
       int unsigned beat_of[Descs];
       int unsigned desc_end[Descs];
       bit feat_present[Features];
-      int feat_value[Features];
-      int unsigned bin[Features];
       int unsigned key_d = c.type_key[t];
       int unsigned trig_d = c.type_trig[t];
       bit key_ok;
@@ -998,6 +1097,8 @@ package kw_tb_pkg;
       int raw_score;
       bit discard;
       bit [63:0] words[StateWords];
+      bit [63:0] other_words[StateWords];
+      kw_read_side_e read_side;
       kw_expect r;
 
       // Field lanes
@@ -1069,37 +1170,14 @@ package kw_tb_pkg;
       end
 
       // Features, bins and trees
-      read_state(inst, words);
-      for (int f = 0; f < Features; f++) begin
-        bit signed [66:0] x;
-        bit signed [66:0] sv;
-        if (!feat_present[f]) continue;
-        x = {{2{value[c.feat_desc[f]][64]}}, value[c.feat_desc[f]]};
-        sv = c.feat_state[f] ? {{3{words[c.feat_word[f]][63]}}, words[c.feat_word[f]]} : '0;
-        x = x - sv - 67'(signed'(c.feat_offset[f]));
-        x = x >>> c.feat_shift[f];
-        if (x > 67'sd32767) feat_value[f] = 32767;
-        else if (x < -67'sd32768) feat_value[f] = -32768;
-        else feat_value[f] = int'(x);
-        cover_feature(x > 67'sd32767 ? 1 : x < -67'sd32768 ? -1 : 0);
-        bin[f] = 0;
-        foreach (c.thresholds[f][j]) if (c.thresholds[f][j] <= feat_value[f]) bin[f]++;
-      end
-      score = c.bias;
-      for (int tr = 0; tr < Cfg.trees; tr++) begin
-        int unsigned n = 0;
-        for (int step = 0; step < Cfg.depth; step++) begin
-          int unsigned f = c.node_feat[tr][n];
-          bit right = feat_present[f] ? (bin[f] > c.node_rank[tr][n]) : c.node_right[tr][n];
-          cover_node(feat_present[f], right);
-          n = 2 * n + 1 + int'(right);
-        end
-        score += c.leaf[tr][n-TreeNodes];
-      end
-      raw_score = score;
-      cover_score(score > (1 << 21) - 1 ? 1 : score < -(1 << 21) ? -1 : 0);
-      if (score > (1 << 21) - 1) score = (1 << 21) - 1;
-      if (score < -(1 << 21)) score = -(1 << 21);
+      read_state(inst, words, read_side, other_words);
+      raw_score = score_of(c, value, feat_present, words, 1'b0);
+      cover_score(raw_score > (1 << 21) - 1 ? 1 : raw_score < -(1 << 21) ? -1 : 0);
+      score = saturate_score(raw_score);
+      accepted[$].read_side = read_side;
+      if (read_side != READ_PLAIN)
+        accepted[$].read_side_matters = trig_ok && saturate_score(score_of(c, value, feat_present, other_words, 1'b1))
+            != score;
 
       // State update at message end, held until the frame's last beat
       discard = update_discarded(inst, k_edge, frame_end);

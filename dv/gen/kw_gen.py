@@ -1659,6 +1659,24 @@ def gen_fcs_state_cam(rng):
         # Messages of a after the commit has settled read its state
         follow = [state_message(prof, a) for _ in range(rng.randrange(1, 4))]
         prof.frame(prof.datagram(follow), gap=40, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+
+    # A later message of a in the frame looks up just before the commit that discards the first
+    # message's update (w = k + 8), or, past a 400-byte message of b, just after it (b = k - 8). The
+    # testbench places each commit on its edge.
+    for n in range(12):
+        a = insts[n % len(insts)]
+        b = insts[(n + 1) % len(insts)]
+        after = n % 2
+        clear = (n // 2) % 2
+        if after:
+            msgs = [state_message(prof, a), state_message(prof, b, length=400), state_message(prof, a)]
+        else:
+            msgs = [state_message(prof, a), state_message(prof, a), state_message(prof, b, length=640)]
+        edge = "cam_edge %d %s %d 0x%016x 1 %d" % (2 if after else 1, "after" if after else "before", a,
+                                                  feed.insts[a], clear)
+        prof.frame(prof.datagram(msgs), gap=8, actions=[edge], dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
+        follow = [state_message(prof, a) for _ in range(rng.randrange(1, 4))]
+        prof.frame(prof.datagram(follow), gap=40, dport=ACCEPT_PORT, dst=ACCEPT_GROUP)
     return feed, stim
 
 

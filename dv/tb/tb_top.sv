@@ -151,6 +151,7 @@ module tb_top;
   int unsigned     swaps_wanted;
   int unsigned     fresh_every;
   bit              traffic_done;
+  bit              action_running;
   bit              loop_frames;
   longint          progress_step;
 
@@ -526,8 +527,10 @@ module tb_top;
       end
       begin
         kw_action act = stream.fired.pop_front();
+        action_running = 1;
         if (act.kind == "cam") cam_commit(act.index, act.key, act.valid, act.clear);
         else act_write(act.index, act.buy, act.sell);
+        action_running = 0;
       end
     end
   endtask

@@ -179,10 +179,15 @@ Types and descriptors that are not listed are disabled.
      - an ``INST_CAM`` commit during the next frame
    * - ``act FIRST LAST INDEX BUY SELL``
      - an ``INST_ACT`` write during the next frame
+   * - ``cam_edge MESSAGE SIDE INDEX KEY VALID CLEAR``
+     - an ``INST_CAM`` commit that the testbench places on an edge of message MESSAGE (counted
+       from 0) of the next frame: its data at w = k + 8 with SIDE ``before``, or its response at
+       b = k - 8 with SIDE ``after``, where k is the edge of the message's key beat
 
 A ``cam`` or ``act`` line belongs to the next ``frame`` line. The write is issued on AXI4-Lite when
 beat B of that frame (counted from 0) is transferred, and the testbench draws B from FIRST to LAST,
-keeping the writes of one frame in their order.
+keeping the writes of one frame in their order. A ``cam_edge`` line also belongs to the next frame,
+which then waits for a quiet line and starts at an edge that the testbench chooses.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -370,10 +375,17 @@ Tests
        its own key, with and without ``CLEAR_STATE``, after the short messages have ended. Variants
        have two short messages before the commit, a short message of the instrument after it, or
        the commit on the other instrument, in good and errored frames, and short messages of the
-       instrument follow. The state check of ``fcs_state`` closes the test, which fails unless a
-       commit after a message's last beat discarded its update
+       instrument follow. Twelve directed good frames then place a commit that discards the first
+       short message's update exactly on an edge of a later message of the same instrument in the
+       frame: at w = k + 8 of a second short message, which must read the pending update, or at
+       b = k - 8 of a short message after a 400-byte message of another instrument, which must read
+       the words without it (zero after ``CLEAR_STATE``). Each side has three commits with
+       ``CLEAR_STATE`` and three without. The state check of ``fcs_state`` closes the test, which
+       fails unless a commit after a message's last beat discarded its update, every placed commit
+       landed on its edge, each later message read on its side in the model, and on each side some
+       later message's record would change on the other side
      - held update dropped for a commit before its frame's last beat, with and without a later
-       message of the frame reading it
+       message of the frame reading it, and a later message's lookup on each edge of the commit
    * - ``accept_boundary``
      - a flip calibrated with one-beat messages, then a message whose first bytes arrive one beat
        before the flip and whose 16th byte arrives at it

@@ -739,15 +739,31 @@ single-line frame that passes through never overflows.
 Line health
 ~~~~~~~~~~~
 
-Each enabled line has an idle timer. If ``IDLE_LIMIT`` is not 0 and no first beat of a frame is
-captured on the line for ``IDLE_LIMIT`` cycles, the line's ``DOWN`` bit in ``LINE_STATUS`` is set
-and the ``LINE_DOWN_A`` or ``LINE_DOWN_B`` interrupt is raised. The timer counts the edges since the
-latest first beat captured on the line, or since reset or the line became enabled. If that edge is
-f, ``DOWN`` is set at an edge from f + ``IDLE_LIMIT`` to f + ``IDLE_LIMIT`` + 2. A write of
-``IDLE_LIMIT`` does not restart the timer, and a limit written below the current count sets
-``DOWN`` within 2 edges of the write. The next first beat on the line clears ``DOWN`` within 2
-edges. A disabled line is
-not timed, and its ``DOWN`` bit reads 0. A down line still takes part in the merge as usual.
+Each enabled line has an idle count, the number of edges since the line last showed activity. The
+count restarts from 0 at one of these edges and then grows by one at every edge, up to 2^32 - 1,
+where it stays:
+
+* the edge after the capture of a first beat on the line (f + 1 for a first beat captured at edge
+  f);
+* the edge at which the internal reset is released;
+* for a line that a ``LINE_CTRL`` write enables, the edge v - 1, where v is the edge before the
+  first edge at which the write's ``s_axil_bvalid`` is sampled high.
+
+The count runs whatever ``IDLE_LIMIT`` holds, 0 included, and a write of ``IDLE_LIMIT`` leaves it
+as it is. A written limit is in effect from edge v, defined as above for the ``IDLE_LIMIT`` write.
+The line's ``DOWN`` bit in ``LINE_STATUS`` is set at the first edge t at which the limit in effect is
+not 0 and the count at t is at least the limit. With a count that restarted at edge z and a limit
+in effect since edge v, ``DOWN`` is set at edge max(z + ``IDLE_LIMIT``, v). A limit written at or
+below the count of a line that is not down therefore sets ``DOWN`` at edge v, one edge before the
+write's response can be transferred. A read of ``LINE_STATUS`` whose address is transferred at or
+after the edge at which ``DOWN`` changes shows the new value, and one whose response is transferred
+at or before that edge shows the old value.
+
+``DOWN`` stays set until the next first beat captured on the line, which clears it at f + 1, or
+until a ``LINE_CTRL`` write disables the line, which clears it at edge v, whatever ``IDLE_LIMIT`` is
+written to meanwhile. Its rising edge raises the ``LINE_DOWN_A`` or ``LINE_DOWN_B`` interrupt. A
+disabled line is not timed. Its count is held at 0 and its ``DOWN`` bit reads 0. A down line still
+takes part in the merge as usual.
 
 Swaps with two lines
 ~~~~~~~~~~~~~~~~~~~~
@@ -963,7 +979,7 @@ address gets SLVERR. A read of ``CTX_ARM`` or ``RESYNC`` returns 0. `Responses`_
      - ``IDLE_LIMIT``
      - RW
      - 0
-     - idle limit in cycles [31:0], 0 turns the idle timers off
+     - idle limit in cycles [31:0]; 0 never sets ``DOWN``, and the idle counts run on
    * - 0x0003C
      - ``RESYNC``
      - WO
@@ -1315,8 +1331,10 @@ Requests that meet
      - it leaves the stream as given in rule 6 of `Merged stream`_
    * - buffer release and a first beat of that line
      - as given in `Buffers`_
-   * - idle limit reached and a first beat of that line at the same edge
-     - the order is free. If ``DOWN`` is set, the first beat clears it within 2 edges.
+   * - idle limit reached and a first beat of that line at about the same edge
+     - as given in `Line health`_. For a first beat captured at edge f, ``DOWN`` is set at f if the
+       count reaches the limit at f, and is then cleared at f + 1. It is not set at f + 1, because
+       the count restarts there.
    * - ``LONGEST_WAIT`` write and a new largest wait at the same edge
      - the order is free. The register holds 0 or the new wait afterwards.
    * - read of ``NEWEST[k]`` or ``LINE_STATUS`` and a change of the same edge

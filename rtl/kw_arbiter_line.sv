@@ -576,8 +576,12 @@ module kw_arbiter_line
     else ingress_taken_o <= port_last && port_taken;
   end
 
-  // Idle timer
+  // Idle timer. The count runs with a zero limit too and saturates, so that a limit written
+  // later is compared with the true idle time.
   logic [31:0] idle_q;
+  logic [31:0] idle_next;
+
+  assign idle_next = (idle_q == '1) ? idle_q : idle_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,9 +593,9 @@ module kw_arbiter_line
       if (!enable_i || port_first) begin
         idle_q <= '0;
         down_o <= 1'b0;
-      end else if (idle_limit_i != '0 && !down_o) begin
-        idle_q <= idle_q + 1'b1;
-        if (idle_q + 1'b1 >= idle_limit_i) begin
+      end else begin
+        idle_q <= idle_next;
+        if (idle_limit_i != '0 && !down_o && idle_next >= idle_limit_i) begin
           down_o       <= 1'b1;
           down_event_o <= 1'b1;
         end
@@ -604,6 +608,13 @@ module kw_arbiter_line
   assign unused_fields = ^{beat_i.tag, frame_i.start, frame_i.tag};
 
   // Assertions
+  property p_down_at_limit;
+    @(posedge clk) disable iff (!rst_n)
+      !$past(down_o) && down_o |-> $past(idle_limit_i) != '0 && idle_q >= $past(idle_limit_i);
+  endproperty
+  a_down_at_limit :
+  assert property (p_down_at_limit);
+
   property p_ring_bounded;
     @(posedge clk) disable iff (!rst_n)
       ring_t'(tail_q - head_q) <= ring_t'(Frames) && used_beats <= fill_t'(Depth);

@@ -75,6 +75,7 @@ module tb_arbiter;
   localparam int CaseFirstCycle = 14;
   localparam int CaseRandom = 15;
   localparam int CaseSingle = 16;
+  localparam int CaseLimitWrite = 17;
 
   // One entry of the run list
   typedef struct {
@@ -168,6 +169,8 @@ module tb_arbiter;
   longint               edge_count;
   longint               checks;
   bit                   trace;
+  int unsigned          seed_first;
+  int unsigned          seed_count;
 
   // Numbers the unit accepted, for the property check
   bit                   accepted_good    [int]            [bit [31:0]];
@@ -681,6 +684,10 @@ module tb_arbiter;
     frame_line = '{default: '0};
     void'($urandom(1));
     trace = $test$plusargs("trace");
+    seed_first = 1;
+    seed_count = 20;
+    void'($value$plusargs("seed_first=%d", seed_first));
+    void'($value$plusargs("seed_count=%d", seed_count));
     stim = new();
     stim.check_model();
 
@@ -697,6 +704,7 @@ module tb_arbiter;
     add_entry("stale copies", 2'b11, 0, CaseStale);
     add_entry("resync", 2'b11, 0, CaseResync);
     add_entry("line down and back", 2'b11, 300, CaseLineDown);
+    add_entry("idle limit written late", 2'b11, 0, CaseLimitWrite);
     add_entry("buffer filled", 2'b11, 0, CaseOverflow);
     add_entry("enable changes", 2'b01, 0, CaseEnable);
     add_entry("single line", 2'b01, 0, CaseSingle);
@@ -704,8 +712,9 @@ module tb_arbiter;
     add_entry("reset in mid-traffic", 2'b11, 0, CaseRandom, 1);
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
 
-    // Random cases on fixed seeds
-    for (int unsigned seed = 1; seed <= 20; seed++) begin
+    // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
+    if ($test$plusargs("random_only")) entries.delete();
+    for (int unsigned seed = seed_first; seed < seed_first + seed_count; seed++) begin
       add_entry($sformatf("random seed %0d", seed), 2'b11, 0, CaseRandom, 0, seed);
     end
 

@@ -473,6 +473,25 @@ class tb_case;
         end
       end
 
+      // Limits written long after the lines went quiet, with a zero limit and with a larger one
+      CaseLimitWrite: begin
+        sparse();
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+        add_setting(drained() + 1200, SettingLimit, 400);
+        not_before = drained() + 1300;
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+        add_setting(drained(), SettingLimit, 5000);
+        add_setting(drained() + 1000, SettingLimit, 300);
+        not_before = drained() + 1100;
+        for (int i = 0; i < 5; i++) begin
+          place_pair(new_datagram(10, number++, short_beats()), 3, 1, 1, 0, 0, 16);
+        end
+      end
+
       // A holds the stream with back-to-back frames while B brings what A lost
       CaseOverflow: begin
         longint edges[$];
@@ -593,6 +612,7 @@ class tb_case;
       CaseStale: reached = b[MERGE_STALES] > 0 && b[MERGE_DUPLICATES] > 0;
       CaseResync: reached = a[MERGE_STALES] + b[MERGE_STALES] > 0 && model.newest[8] == 24;
       CaseLineDown: reached = model.down_events[1].size() >= 2 && model.down_events[0].size() >= 1;
+      CaseLimitWrite: reached = model.down_events[0].size() == 2 && model.down_events[1].size() == 2;
       CaseOverflow: reached = b[MERGE_OVERFLOWS] > 0;
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
       default: reached = 1;

@@ -519,8 +519,18 @@ known before any message of the datagram is accepted. With a field outside the h
 of dual-line mode are not specified.
 
 The sequence beat of a frame is the later of two beats: the beat that holds the last byte of the
-sequence field, and the beat after the one that holds the first payload byte. A frame whose last
-beat comes before its sequence beat has no number and is handled as a frame with no channel.
+sequence field, and the beat after the one that holds the first payload byte (frame byte U + 8). A
+frame has a sequence beat only when it passes the header checks whose bytes lie in beats before the
+one that holds byte U + 8. These are rules 1, 2, 3, 5 and 6 of `Frame parsing`_, whose bytes always
+lie in beats 0 and 1, and the UDP length check of rule 7 when byte U + 8 is byte 2 of its beat, so
+that the UDP length lies in the beat before. The IPv4 header checksum (rule 4), and the UDP length
+check when the length lies in the beat of byte U + 8, do not take the sequence beat away. A frame
+that fails only those has a sequence beat, and it is known there to have no channel.
+
+A frame without a sequence beat has no number. This includes every frame that is not IPv4, is a
+fragment or does not carry UDP, and every frame whose last beat comes before its sequence beat. It
+is handled as a frame with no channel, and it is known to have none at its last beat (rule 6 of
+`Merged stream`_).
 
 Windows and verdicts
 ~~~~~~~~~~~~~~~~~~~~
@@ -606,7 +616,7 @@ come first, and then the rules are applied in this order.
    stream to its last beat.
 5. Waiting. A frame that neither passes through nor preempts waits in its buffer.
 6. No channel. A frame is known to have no channel at the capture edge k of its sequence beat at
-   its port, or of its last beat when it ends before its sequence beat. If it waits then, it is
+   its port, or of its last beat when it has no sequence beat or ends before it. If it waits then, it is
    dropped and never played. If it is playing then, it leaves the stream, and its last merged beat
    is its latest beat that entered at or before k. If it holds the stream after passing through, it
    keeps it to its last beat unless it is preempted. Apart from ``LINE_CUT``, a frame without a
@@ -630,7 +640,8 @@ come first, and then the rules are applied in this order.
    per edge. Several frames of one line dropped at one edge are counted together, with the same
    delay as a single drop.
 
-A frame dropped at its first beat for a full buffer (see `Buffers`_) takes no part in these rules.
+A frame dropped at its first beat for a full buffer (see `Buffers`_) takes no part in these rules,
+but it still counts for the lead like any other dual-line frame (see `The lead`_).
 A one-beat frame (a runt) is never written into a buffer and never preempts. In dual-line mode it
 passes through when the stream is free and no frame of its line waits, and it is dropped otherwise.
 The frames of one line enter the merged stream in the order in which they arrived, apart from those
@@ -646,7 +657,9 @@ The lead names the leading line and is A after reset. It moves only on dual-line
 keeps the channel and number of the latest sequence beat of a dual-line frame with a channel
 captured at its port, and the outcome at its port of the frame that carried it. The outcome is open
 until that frame's last beat is captured, and then good or errored by the FCS-error flag of that
-beat. Two rules move the lead.
+beat. A frame dropped at its first beat for a full buffer still has its sequence beat and its
+outcome noted here, and can move the lead, although it never enters the merged stream. Two rules
+move the lead.
 
 1. First good copy. For a frame with a channel, the block notes at its sequence beat at the port
    whether the channel was unseeded or the number was newer (d > 0) than the newest number as left

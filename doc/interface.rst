@@ -707,13 +707,14 @@ trigger beat of the frame. This limit of the dual-line mode is listed among the 
 Buffers
 ~~~~~~~
 
-Each line has a buffer of 256 beats and 4 frame places, used as a ring. Every frame that is taken,
-in either mode, is written into its line's buffer as it arrives, from its first beat until it is
-released. A frame is released at these edges:
+Each line has a buffer of 256 beats and 4 frame places, used as a ring. Every dual-line frame that
+is taken is written into its line's buffer as it arrives, from its first beat until it is released.
+A single-line frame is never written into a buffer, takes no space and never overflows. A frame is
+released at these edges:
 
 * a frame that passes through and is judged, at its verdict edge, whatever the verdict;
-* a frame that passes through and is never judged (single-line mode, no channel or no number), at
-  the edge after its last beat is captured;
+* a frame that passes through and is never judged (no channel or no number), at the edge after its
+  last beat is captured;
 * a played frame, at the edge after its last merged beat, whatever the verdict, because its beats
   are read from the buffer until then;
 * a holder preempted at edge t when it is already known to have no channel, at t + 1;
@@ -746,8 +747,7 @@ crosses the stream twice only when its first copy is corrupted, a waiting copy t
 FCS error is never played, and a waiting copy whose twin was accepted is dropped by rule 8 of
 `Merged stream`_ without being played. When the leading line corrupts its copies, the lead moves to
 the other line (rule 2 of `The lead`_), whose waiting copies are then played ahead of those of the
-corrupting line, so a burst of errors cannot make every datagram cross the stream twice. A
-single-line frame that passes through never overflows.
+corrupting line, so a burst of errors cannot make every datagram cross the stream twice.
 
 Line health
 ~~~~~~~~~~~

@@ -658,21 +658,34 @@ keeps the channel and number of the latest sequence beat of a dual-line frame wi
 captured at its port, and the outcome at its port of the frame that carried it. The outcome is open
 until that frame's last beat is captured, and then good or errored by the FCS-error flag of that
 beat. A frame dropped at its first beat for a full buffer still has its sequence beat and its
-outcome noted here, and can move the lead, although it never enters the merged stream. Two rules
-move the lead.
+outcome noted here, and can move the lead, although it never enters the merged stream. Each line
+also keeps its latest errored copy, the channel and number of the latest of these frames whose
+outcome is errored. Three rules move the lead.
 
 1. First good copy. For a frame with a channel, the block notes at its sequence beat at the port
    whether the channel was unseeded or the number was newer (d > 0) than the newest number as left
    by the verdicts up to and including that edge. When the frame's last beat is captured at its
    port at edge f without the FCS-error flag, the lead moves to the frame's line if the note says
    newer and the other line's latest sequence beat captured at or before edge f + 1 did not carry
-   the same channel and number. The new lead holds from edge f + 2. If both lines meet this
-   condition at one edge, the lead stays where it is.
+   the same channel and number, and rule 3 does not hold against the frame's line at edge f + 1.
+   The new lead holds from edge f + 2. If both lines meet this condition at one edge, the lead
+   stays where it is.
 2. Errored leading copy. At every edge t, take each line's latest sequence beat captured at or
    before t - 1 and its outcome as known from the last beats captured at or before t - 1. If the
-   two carry the same channel and number, the outcome on the leading line is errored and the
-   outcome on the other line is good, the lead moves to the other line and holds from edge t + 1.
-   When the later of the two last beats is captured at edge f, the new lead holds from f + 2.
+   two carry the same channel and number, the outcome on the leading line is errored, the
+   outcome on the other line is good and rule 3 does not hold against the other line at t, the
+   lead moves to the other line and holds from edge t + 1. When the later of the two last beats is
+   captured at edge f, the new lead holds from f + 2.
+3. Errored copy with a held twin. Rule 3 holds against a line at edge t when that line's latest
+   errored copy, as known from the last beats captured at or before t - 1, has the same channel
+   and number as a dual-line frame of the other line, its twin, whose sequence beat was captured at
+   its port at or before t - 1, whose last beat was not captured with the FCS-error flag at or
+   before t - 1, and which is still held in that line's buffer after edge t, that is, not released
+   at or before t (see `Buffers`_). For a twin longer than 96 beats the flag of its last beat is
+   not looked at. When rule 3 holds against the leading line at edge t
+   and not against the other line, the lead moves to the other line and holds from edge t + 1. With the errored last beat captured
+   at edge x and the twin's sequence beat at edge k, the new lead holds from max(x, k) + 2 if the
+   twin is still held after edge max(x, k) + 1 and has not ended errored by then.
 
 A first beat captured at an edge is decided with the lead that holds at that edge, and a play that
 starts at edge e is ordered with the lead that holds at e - 1 (see `Merged stream`_).
@@ -680,9 +693,13 @@ starts at edge e is ordered with the lead that holds at e - 1 (see `Merged strea
 
 As a result, a line that keeps losing or corrupting datagrams does not keep the lead, a line whose
 copy of a number ended good while the leading line's copy of it ended errored takes the lead, and a
-line that only repeats what the other line already delivered never takes it. The two rules never
-disagree at one edge, because rule 2 needs an errored outcome on the leading line and rule 1 needs
-a good one on the line that claims.
+line that only repeats what the other line already delivered never takes it. A line whose latest
+errored copy has a twin held in the other line's buffer gives the lead up, and cannot take it back
+while the twin is held, so the twin is not preempted by that line again unless a later errored
+copy of that line takes the place of the latest. The rules never disagree at one edge. Rules 2
+and 3 only move the lead away from the leading line, no rule moves it to a line against which rule
+3 holds, and rule 2 needs an errored outcome on the leading line where rule 1 needs a good one on
+the line that claims. When rule 3 holds against both lines, the lead stays where it is.
 
 Latency with two lines
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -703,6 +720,13 @@ played. ``LONGEST_WAIT`` holds the largest wait, in cycles, of the sequence beat
 The wait never grows along a played frame, because it catches up with its port whenever the port
 pauses, down to a wait of P. The wait of the sequence beat therefore bounds the wait of every
 trigger beat of the frame. This limit of the dual-line mode is listed among the known issues.
+
+The copy that follows an errored copy of the leading line is delayed in this way. Until rule 3 of
+`The lead`_ moves the lead, that is, up to two edges after the later of the errored last beat and
+the copy's own sequence beat at its port, a frame of the leading line can still preempt it, and it
+is then played again from its first beat. After that it is not preempted, but it still waits for
+the stream to be free for G edges, so a frame that starts less than G edges after the previous
+holder's last merged beat passes through ahead of it.
 
 Buffers
 ~~~~~~~
@@ -746,8 +770,8 @@ FCS errors. A duplicate copy holds the merged stream only up to its verdict, a w
 crosses the stream twice only when its first copy is corrupted, a waiting copy that ended with an
 FCS error is never played, and a waiting copy whose twin was accepted is dropped by rule 8 of
 `Merged stream`_ without being played. When the leading line corrupts its copies, the lead moves to
-the other line (rule 2 of `The lead`_), whose waiting copies are then played ahead of those of the
-corrupting line, so a burst of errors cannot make every datagram cross the stream twice.
+the other line (rules 2 and 3 of `The lead`_), whose waiting copies are then played ahead of those
+of the corrupting line, so a burst of errors cannot make every datagram cross the stream twice.
 
 Line health
 ~~~~~~~~~~~
@@ -1337,6 +1361,10 @@ Requests that meet
    * - an errored last beat of the leading line's copy and a good last beat of the other line's
        copy of the same number, in either order
      - the lead moves two edges after the later of the two, by rule 2 of `The lead`_
+   * - an errored last beat of the leading line's copy and the sequence beat or the release of the
+       other line's copy of the same number held in its buffer
+     - the lead moves as given in rule 3 of `The lead`_, from two edges after the later of the
+       errored last beat and the sequence beat, if the copy is still held after the edge before
    * - a first beat while the other line's frame holds the stream in single-line mode
      - the new frame is in dual-line mode and waits, because a single-line frame is never
        preempted

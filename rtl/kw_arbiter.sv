@@ -65,6 +65,7 @@ module kw_arbiter
   logic [     Lines-1:0][Frames-1:0][ NumberWidth-1:0] received_number;
   logic [     Lines-1:0][Frames-1:0]                   received_drop;
   logic [     Lines-1:0][Frames-1:0]                   received_stale;
+  logic [     Lines-1:0][Frames-1:0]                   held_open;
 
   // Cycle stamp for waits and play order
   logic [StampWidth-1:0]                               stamp_q;
@@ -158,6 +159,7 @@ module kw_arbiter
         .received_channel_o   (received_channel[l]),
         .received_number_o    (received_number[l]),
         .received_drop_i      (received_drop[l]),
+        .held_open_o          (held_open[l]),
         .waiting_o            (waiting[l]),
         .wait_valid_o         (wait_valid[l]),
         .play_beat_o          (play_beat[l]),
@@ -384,6 +386,10 @@ module kw_arbiter
   logic [Lines-1:0]                   last_good_q;
   logic [Lines-1:0]                   last_ended;
   logic [Lines-1:0]                   last_good;
+  logic [Lines-1:0]                   errored_valid_q;
+  logic [Lines-1:0][ChannelWidth-1:0] errored_channel_q;
+  logic [Lines-1:0][ NumberWidth-1:0] errored_number_q;
+  logic [Lines-1:0]                   held_twin;
 
   for (genvar l = 0; l < Lines; l++) begin : g_lead
     localparam int unsigned Other = 1 - l;
@@ -404,6 +410,38 @@ module kw_arbiter
     // Outcome at the port of the frame of the latest sequence beat
     assign last_ended[l] = last_ended_q[l] || (port_end[l] && numbered);
     assign last_good[l] = last_ended_q[l] ? last_good_q[l] : port_end_good[l];
+
+    // Latest errored copy of this line, and whether the other line's buffer holds its twin
+    logic                    errored_now;
+    logic                    errored_valid;
+    logic [ChannelWidth-1:0] errored_channel;
+    logic [ NumberWidth-1:0] errored_number;
+    logic [      Frames-1:0] twin_match;
+
+    assign errored_now = port_end[l] && numbered && !port_end_good[l];
+    assign errored_valid = errored_now || errored_valid_q[l];
+    assign errored_channel = errored_now ? last_channel_q[l] : errored_channel_q[l];
+    assign errored_number = errored_now ? last_number_q[l] : errored_number_q[l];
+
+    for (genvar k = 0; k < Frames; k++) begin : g_twin
+      assign twin_match[k] = held_open[Other][k] &&
+          received_channel[Other][k] == errored_channel &&
+          received_number[Other][k] == errored_number;
+    end
+
+    assign held_twin[l] = errored_valid && |twin_match;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        errored_valid_q[l]   <= 1'b0;
+        errored_channel_q[l] <= '0;
+        errored_number_q[l]  <= '0;
+      end else if (errored_now) begin
+        errored_valid_q[l]   <= 1'b1;
+        errored_channel_q[l] <= last_channel_q[l];
+        errored_number_q[l]  <= last_number_q[l];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -444,15 +482,21 @@ module kw_arbiter
   end
 
   // Hand the lead over when both lines' latest copies carry one number, and the leading line's
-  // ended with an FCS error while the other line's ended good
-  logic same_copy;
-  logic errored_lead;
-  logic lead_errored;
+  // ended with an FCS error while the other line's ended good. Never hand it to a line whose
+  // errored copy has a twin held on the other line, and take it from such a line.
+  logic             same_copy;
+  logic             errored_lead;
+  logic             lead_errored;
+  logic [Lines-1:0] claim;
+  logic             twin_lead;
 
   assign same_copy = &last_valid_q && last_channel_q[LineA] == last_channel_q[LineB] &&
       last_number_q[LineA] == last_number_q[LineB];
   assign lead_errored = last_ended[lead_q] && !last_good[lead_q];
-  assign errored_lead = same_copy && lead_errored && last_ended[!lead_q] && last_good[!lead_q];
+  assign errored_lead = same_copy && lead_errored && last_ended[!lead_q] && last_good[!lead_q] &&
+      !held_twin[!lead_q];
+  assign claim = lead_claim & ~held_twin;
+  assign twin_lead = held_twin[lead_q] && !held_twin[!lead_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,9 +504,9 @@ module kw_arbiter
       both_enabled_q <= 1'b0;
       frame_ok_q     <= 1'b1;
     end else begin
-      if (lead_claim == 2'b01) lead_q <= 1'(LineA);
-      else if (lead_claim == 2'b10) lead_q <= 1'(LineB);
-      else if (errored_lead) lead_q <= !lead_q;
+      if (claim == 2'b01) lead_q <= 1'(LineA);
+      else if (claim == 2'b10) lead_q <= 1'(LineB);
+      else if (errored_lead || twin_lead) lead_q <= !lead_q;
       both_enabled_q <= both_enabled;
       if (merged_valid && merged_beat.first) frame_ok_q <= 1'b1;
       if (judged_bad) frame_ok_q <= 1'b0;
@@ -748,6 +792,21 @@ module kw_arbiter
   endproperty
   a_errored_lead_agrees :
   assert property (p_errored_lead_agrees);
+
+  // Held twin against the line that does not lead
+  logic other_twin;
+
+  assign other_twin = held_twin[!lead_q];
+
+  property p_lead_avoids_twin;
+    @(posedge clk) disable iff (!rst_n) lead_q != $past(
+        lead_q
+    ) |-> !$past(
+        other_twin
+    );
+  endproperty
+  a_lead_avoids_twin :
+  assert property (p_lead_avoids_twin);
 
   property p_single_line_free;
     @(posedge clk) disable iff (!rst_n) |(take & ~dual) |-> !holder_q && !(|waiting);

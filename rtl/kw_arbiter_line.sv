@@ -56,6 +56,9 @@ module kw_arbiter_line
     output logic [Frames-1:0][ NumberWidth-1:0] received_number_o,
     input  logic [Frames-1:0]                   received_drop_i,
 
+    // Held frames with a number that are not known to have ended errored, for the lead
+    output logic [Frames-1:0] held_open_o,
+
     // Any frame waiting, and whether the oldest one can be played
     output logic waiting_o,
     output logic wait_valid_o,
@@ -359,6 +362,11 @@ module kw_arbiter_line
   assign received_channel_o = channel_q;
   assign received_number_o  = number_q;
 
+  for (genvar k = 0; k < Frames; k++) begin : g_held_open
+    assign held_open_o[k] = held_q[k] && numbered_q[k] && !errored_q[k] &&
+        !(port_error && end_entry_q == EntryWidth'(k));
+  end
+
   // Frames dropped for want of room, and two-line frames at their first beat past the longest
   // size. A frame counts there whether it waits, plays or passes through, even when it has already
   // left the buffer after its verdict.
@@ -445,14 +453,14 @@ module kw_arbiter_line
         channel_q[k]        <= '0;
         sequence_stamp_q[k] <= '0;
       end else if (allocated) begin
-        held_q[k]        <= 1'b1;
-        stream_q[k]      <= take_i;
-        errored_q[k]     <= 1'b0;
-        numbered_q[k]    <= 1'b0;
-        overlong_q[k]    <= 1'b0;
-        unnumbered_q[k]  <= 1'b0;
-        start_q[k]       <= write_pointer_q;
-        written_q[k]     <= index_t'(1);
+        held_q[k]       <= 1'b1;
+        stream_q[k]     <= take_i;
+        errored_q[k]    <= 1'b0;
+        numbered_q[k]   <= 1'b0;
+        overlong_q[k]   <= 1'b0;
+        unnumbered_q[k] <= 1'b0;
+        start_q[k]      <= write_pointer_q;
+        written_q[k]    <= index_t'(1);
       end else begin
         if (release_entry[k]) held_q[k] <= 1'b0;
         if (preempt_i) stream_q[k] <= 1'b0;
@@ -609,8 +617,13 @@ module kw_arbiter_line
 
   // Assertions
   property p_down_at_limit;
-    @(posedge clk) disable iff (!rst_n)
-      !$past(down_o) && down_o |-> $past(idle_limit_i) != '0 && idle_q >= $past(idle_limit_i);
+    @(posedge clk) disable iff (!rst_n) !$past(
+        down_o
+    ) && down_o |-> $past(
+        idle_limit_i
+    ) != '0 && idle_q >= $past(
+        idle_limit_i
+    );
   endproperty
   a_down_at_limit :
   assert property (p_down_at_limit);

@@ -664,10 +664,21 @@ is. The lead also moves when both registers hold one channel and number, the lea
 ended errored and the other line's ended good. Without this, a line that corrupts every copy keeps
 the lead, its copies are played before the good ones, and every datagram crosses the stream twice.
 
+That second move comes too late when the leading line starts its next frame before the good twin
+has ended. The twin is then played in the gap and preempted by that frame, again and again while
+the leading line keeps sending. Each line therefore also keeps the channel and number of its latest
+errored copy, loaded from the lead register when a numbered frame ends errored at the port. The
+errored copy is compared with every entry of the other line's frame queue that is held, has its
+number and is not known to have ended errored, with the frame end of the current cycle folded in.
+A hit takes the lead from that line, and it blocks both earlier moves towards it, so the lead cannot
+come back while the twin is held. When both lines hit, the lead stays. The compare is four 36-bit
+equalities per line on registers, ahead of the lead flop.
+
 Buffers
 ~~~~~~~
 
-Each line writes every frame it takes into its buffer as it arrives. The buffer is a
+Each line writes every frame that it takes under the two-line rules into its buffer as it arrives.
+A frame under the single-line rules is not written and takes no space. The buffer is a
 ``kw_ram_1r1w`` of ``line_buffer_beats`` entries, each holding one beat with the fields of
 ``beat_t`` and ``beat_end_t`` that a played beat needs. A frame queue of ``line_buffer_frames``
 entries in flops holds each frame's first address, beat count, timestamp, sampled framing,
@@ -684,10 +695,12 @@ the RAM until then. The release edges of dropped frames are listed in the interf
 Line health and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each enabled line has an idle counter of the cycles since its latest first beat. When it reaches
-``IDLE_LIMIT`` the line's down bit is set, and its rising edge is the interrupt event that
-``kw_csr`` latches in ``IRQ_STATUS``. A disabled line's counter is held at zero and its down bit is
-clear.
+Each enabled line has an idle counter of the cycles since its latest first beat. It counts whatever
+``IDLE_LIMIT`` holds and stops at its largest value instead of wrapping, so a limit written after a
+long quiet time is compared with the true idle time and sets the down bit at the next edge. When the
+counter reaches a limit other than zero the line's down bit is set, and its rising edge is the
+interrupt event that ``kw_csr`` latches in ``IRQ_STATUS``. Only a first beat or a disabled line
+clears the bit. A disabled line's counter is held at zero and its down bit is clear.
 
 ``kw_csr`` drives the enables, the sequence field, the idle limit, a one-cycle resync pulse per
 channel and a clear pulse for ``LONGEST_WAIT`` in ``acfg_t``. ``kw_arbiter`` reports counter events

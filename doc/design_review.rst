@@ -183,7 +183,9 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - Only the merged stream is judged. A copy is judged when its sequence beat enters the merged
        stream, so there is at most one verdict per cycle, and arrival order on the ports only moves
        the lead.
-     - ``ab_identical``, ``ab_lead_change``
+     - ``ab_identical``, ``ab_lead_change``, ``ab_edges``, unit test ``arbiter`` (zero skew with
+       either line leading, lead changes), proof ``arbiter_window`` of ``make formal`` (a number
+       inside the window is judged new at most once)
    * - A2
      - Line A's copy of N passes through, adds 100 to word 3 of instrument 17 and ends with an FCS
        error. Line B's copy is then played and adds 100 again, and the word stays 100 off.
@@ -191,7 +193,8 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - ``kw_state`` holds the updates of a frame as pending writes and writes them to the RAM only
        when the frame's last beat shows a good FCS. Reads forward from pending writes of frames not
        known to be errored. An errored frame never changes state, with one line or two.
-     - ``ab_fcs_twin``, ``fcs_state``
+     - ``ab_fcs_twin`` (two seeds, state compared word for word), ``ab_fcs_single`` (line B alone),
+       ``fcs_state`` (one line)
    * - A3
      - Every line A frame ends with an FCS error while line A keeps the lead, so every datagram
        crosses the merged stream twice, 192 beat cycles for every 177.6 of line time, and line B's
@@ -200,10 +203,13 @@ its severity, the fix now in the design and the test or run named for it. Test n
      - A waiting copy that has ended with an FCS error is never played, a waiting copy whose number
        is already received is dropped without being played, and the lead moves only to a line whose
        copy of a new number arrived first and ended good. The lead also moves to a line whose copy
-       of a number ended good while the leading line's copy of it ended errored, and waiting copies
-       of the leading line are played before those of the other line, so the good line's copies go
-       ahead and the corrupting line's copies are dropped as already received.
-     - ``ab_error_burst``, unit test ``arbiter`` (errors on the leading line at line rate)
+       of a number ended good while the leading line's copy of it ended errored, and away from a
+       line whose latest errored copy has a twin held in the other line's buffer, which cannot get
+       the lead back while the twin is held. Waiting copies of the leading line are played before
+       those of the other line, so the good line's copies go ahead and the corrupting line's copies
+       are dropped as already received.
+     - ``ab_error_burst``, ``ab_fcs_twin``, ``ab_waiting``, unit test ``arbiter`` (errors on the
+       leading line at line rate, FCS error on the first copy, random seeds)
    * - A4
      - Line A loses N and line B's copy waits in its buffer because line B is not leading, so the
        records of N leave 15 cycles after their trigger beat and the retract 9 cycles after the last
@@ -217,13 +223,16 @@ its severity, the fix now in the design and the test or run named for it. Test n
        scoring pipeline cannot take two new frames at once. Such frames are counted in
        ``LINE_DELAYED``, the longest wait is kept in ``LONGEST_WAIT``, and the limit is stated in the
        specification and the known issues.
-     - ``ab_loss``, ``ab_identical`` (every record at exactly L), ``ab_rate``
+     - ``ab_loss`` (two seeds), ``ab_identical`` (every record at exactly L), ``ab_lead_change``,
+       ``ab_edges``, ``ab_waiting``, ``ab_rate`` (delayed frames and longest wait), unit test
+       ``arbiter`` (loss on one line and on both lines)
    * - A5
      - Two multicast channels on filter entries 0 and 1 are numbered near 1,000,000 and near 2,000.
        With one window, channel 1 is always stale, or channel 0 is once channel 1 jumps ahead.
      - medium
      - One window per filter entry, 64 marks behind its newest number, chosen by the filter match.
-     - ``ab_channels``
+     - ``ab_channels``, unit test ``arbiter`` (far-apart channels, wrap at 2^32, stale copies,
+       resync)
 
 The review estimated the stages E4 to E5, E5 to E6 and E6 to E7 at 2.2 to 2.4 ns of the 2.78 ns
 period. These stages are synthesized and timed per unit (``make synth-unit``).

@@ -1409,7 +1409,11 @@ Every property, invariant and assumption of the two proofs is also a concurrent 
 (``a_`` and the same name) in ``kw_props_arbiter``, which ``dv/formal/kw_props_arbiter.sv`` binds
 into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
 every number judged new, by mark position, for every channel at once, and
-``a_line_buffer_shadow`` shadows every buffer address.
+``a_line_buffer_shadow`` shadows every buffer address. A top-level testbench built at
+``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 13 two-line tests at seed 1
+(``ab_loss`` also at seed 2, ``ab_rate`` with ``+SIZE=4000``) with no failure of these properties.
+``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
+beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
 
 .. list-table:: Results of the arbiter proofs with ``make formal`` (three jobs, shared machine)
    :header-rows: 1

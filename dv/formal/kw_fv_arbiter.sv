@@ -671,15 +671,15 @@ module kw_fv_arbiter
       // A written beat of a held entry at the chosen address is the beat of its frame at its
       // offset
       assign offset = chosen_address_q - start[l][k][AddressWidth-1:0];
-      assign shadow_kept[l][k] = !held[l][k] || IndexWidth'(offset) >= written[l][k] ||
+      assign shadow_kept[l][k] = !held[l][k] || 32'(offset) >= 32'(written[l][k]) ||
           (shadow_frame_q[l] == entry_frame_q[l][k] && shadow_beat_q[l] == IndexWidth'(offset));
 
-      // Held entries lie one after the other behind the write pointer, within one lap of the
-      // buffer
+      // Held entries lie one after the other behind the write pointer, each older one ending
+      // before the next one starts
       for (genvar m = 0; m < Frames; m++) begin : g_other
         assign ranges_apart[l][k][m] = k == m || !held[l][k] || !held[l][m] ||
-            ((behind[k] <= behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][m])) &&
-             (behind[m] <= behind[k] || behind[m] - behind[k] >= FillWidth'(written[l][k])));
+            (behind[k] != behind[m] &&
+             (behind[k] < behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][k])));
       end
     end
 

@@ -617,7 +617,7 @@ module kw_props_arbiter
 
         a_line_buffer_shadow :
         assert property (@(posedge clk) disable iff (!rst_n)
-            held[l][k] && IndexWidth'(offset) < written[l][k] |->
+            held[l][k] && 32'(offset) < 32'(written[l][k]) |->
             shadow_frame_q[l][a] == entry_frame_q[l][k] &&
             shadow_beat_q[l][a] == IndexWidth'(offset))
         else
@@ -629,13 +629,14 @@ module kw_props_arbiter
           );
       end
 
-      // Held entries lie one after the other behind the write pointer
+      // Held entries lie one after the other behind the write pointer, each older one ending
+      // before the next one starts
       for (genvar m = 0; m < Frames; m++) begin : g_other
         if (k != m) begin : g_pair
           a_line_buffer_ranges :
           assert property (@(posedge clk) disable iff (!rst_n) held[l][k] && held[l][m] |->
-              (behind[k] <= behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][m])) &&
-              (behind[m] <= behind[k] || behind[m] - behind[k] >= FillWidth'(written[l][k])))
+              behind[k] != behind[m] &&
+              (behind[k] < behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][k])))
           else $error("kw_props_arbiter: line %0d entries %0d and %0d overlap", l, k, m);
         end
       end

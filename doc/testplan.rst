@@ -1415,7 +1415,10 @@ every number judged new, by mark position, for every channel at once, and
 ``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
 beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
 
-.. list-table:: Results of the arbiter proofs with ``make formal`` (three jobs, shared machine)
+The table below comes from ``make formal`` with three jobs on a shared machine, which ran every
+proof of the project in 100 s.
+
+.. list-table:: Results of the arbiter proofs with ``make formal``
    :header-rows: 1
 
    * - Proof
@@ -1428,7 +1431,7 @@ beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in tha
    * - ``arbiter``
      - FAILED: counterexample of ``line_player_entry`` at step 3, the other 33 properties
        undecided; 7 cover points reached
-     - 4 s, 37 s
+     - 2 s, 35 s
 
 ``arbiter`` fails on this RTL because ``kw_arbiter_line`` can start to play a waiting frame at the
 edge at which it drops that frame, and then plays it from a released entry. The oldest waiting
@@ -1442,7 +1445,7 @@ whose 33rd beat arrives at the edge at which its play starts, with both lines en
 at step 34). Its entry can then be allocated to the next frame of its
 line while it plays. With both conditions added to the search for the oldest waiting frame in a
 copy of ``kw_arbiter_line``, all 34 properties of ``arbiter`` were proved (k-induction, depth 6)
-in 23 s and its cover task passed in 39 s. This is a known issue until the RTL is changed.
+in 16 s and its cover task passed in 30 s. This is a known issue until the RTL is changed.
 
 The proofs leave out the following:
 

@@ -1489,9 +1489,16 @@ Every property, invariant and assumption of the two proofs is also a concurrent 
 (``a_`` and the same name) in ``kw_props_arbiter``, which ``dv/formal/kw_props_arbiter.sv`` binds
 into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
 every number judged new, by mark position, for every channel at once, and
-``a_line_buffer_shadow`` shadows every buffer address.
+``a_line_buffer_shadow`` shadows every buffer address. A top-level testbench built at
+``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 13 two-line tests at seed 1
+(``ab_loss`` also at seed 2, ``ab_rate`` with ``+SIZE=4000``) with no failure of these properties.
+``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
+beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
 
-.. list-table:: Results of the arbiter proofs with ``make formal`` (three jobs, shared machine)
+The table below comes from ``make formal`` with three jobs on a shared machine, which ran every
+proof of the project in 100 s.
+
+.. list-table:: Results of the arbiter proofs with ``make formal``
    :header-rows: 1
 
    * - Proof
@@ -1504,7 +1511,7 @@ every number judged new, by mark position, for every channel at once, and
    * - ``arbiter``
      - FAILED: counterexample of ``line_player_entry`` at step 3, the other 33 properties
        undecided; 7 cover points reached
-     - 4 s, 37 s
+     - 2 s, 35 s
 
 ``arbiter`` fails on this RTL because ``kw_arbiter_line`` can start to play a waiting frame at the
 edge at which it drops that frame, and then plays it from a released entry. The oldest waiting
@@ -1518,7 +1525,7 @@ whose 33rd beat arrives at the edge at which its play starts, with both lines en
 at step 34). Its entry can then be allocated to the next frame of its
 line while it plays. With both conditions added to the search for the oldest waiting frame in a
 copy of ``kw_arbiter_line``, all 34 properties of ``arbiter`` were proved (k-induction, depth 6)
-in 23 s and its cover task passed in 39 s. This is a known issue until the RTL is changed.
+in 16 s and its cover task passed in 30 s. This is a known issue until the RTL is changed.
 
 The proofs leave out the following:
 

@@ -20,7 +20,7 @@ SIM_BUILD ?= KW_CFG
 SIM_DIR := $(BUILD_DIR)/sim$(if $(filter-out KW_CFG,$(SIM_BUILD)),_$(SIM_BUILD))
 SIM_BIN := $(SIM_DIR)/Vtb_top
 TB_LIST := dv/tb/tb.f
-TB_DEPS := $(wildcard dv/tb/* dv/formal/kw_props.sv sw/*.h)
+TB_DEPS := $(wildcard dv/tb/* dv/formal/kw_props.sv dv/formal/kw_props_arbiter.sv sw/*.h)
 # Verilator's DFG pass merges the logic of the full design into a few functions of over 60,000
 # lines each, which gcc takes hours to compile, so it is turned off and long functions are split.
 # Output groups are off because with -j they join the C++ into one file per job, each of which

@@ -178,7 +178,7 @@ fi
 
 # Build the testbench around the netlist. The property module is left out, because it binds to
 # nets inside the RTL that the netlist does not keep.
-grep -v 'dv/formal/kw_props.sv' "$tb_list" >"$work/tb_gate.f"
+grep -v -e 'dv/formal/kw_props.sv' -e 'dv/formal/kw_props_arbiter.sv' "$tb_list" >"$work/tb_gate.f"
 say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
 /usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert \

@@ -692,7 +692,9 @@ Targets
 
 ``make targets`` runs every target at its full size from ``dv/tests/targets.txt``, on the shipped
 build and outside CI. That list holds the tests of the table and ``random`` at seed 4, six runs in
-all, and the figures that each run measured are printed at the end.
+all, and the figures that each run measured are printed at the end. A run whose log lacks one of
+them fails, and for ``ab_rate`` the figures include the line of delayed frames and the longest
+wait.
 
 Coverage
 --------

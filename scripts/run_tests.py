@@ -272,6 +272,13 @@ FIGURES = [
     ("latency", re.compile(r"^\[tb\] [^:]+: latency L")),
 ]
 
+# Further figures that one test's log must give
+TEST_FIGURES = {
+    "ab_rate": [
+        ("delayed", re.compile(r"^\[tb\] [^:]+: delayed frames \d+, longest wait \d+ cycles")),
+    ],
+}
+
 
 def report(chosen, build_dir, results):
     """Print the last line of each figure that a top-level test's log gives; False if one is missing."""
@@ -283,7 +290,7 @@ def report(chosen, build_dir, results):
         say(f"{' '.join([label(test), *test['plusargs']])}: {verdict} in {results[id(test)][2]:.0f} s")
         log = build_dir / test["folder"] / f"{test['name']}_{test['seed']}" / "sim.log"
         text = log.read_text(errors="replace").splitlines() if log.exists() else []
-        for subject, pattern in FIGURES:
+        for subject, pattern in FIGURES + TEST_FIGURES.get(test["name"], []):
             lines = [line for line in text if pattern.match(line)]
             if lines:
                 say(f"  {lines[-1]}")

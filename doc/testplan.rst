@@ -134,7 +134,10 @@ After the traffic, the cycle-level merge model (``kw_merge`` in ``dv/tb/kw_merge
 frame of both ports with its capture edges, channel, sequence number and FCS flag, and the
 ``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response, and the
 ``IDLE_LIMIT`` writes from their response edge. An ``IDLE_LIMIT`` write keeps the count of idle
-cycles, so a limit below the count sets ``DOWN`` at once. It predicts which copies enter the merged stream and each beat's merged edge.
+cycles, so a limit below the count sets ``DOWN`` at once. It predicts which copies enter the
+merged stream and each beat's merged edge. For the buffer check at a first beat, each frame of the
+line counts the beats captured before its release, at most 96, so a copy that passes through
+counts only up to its verdict edge and a copy dropped before its end stops counting there.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L
@@ -165,7 +168,8 @@ four edges after its response, or a verdict or sequence beat of a resynced chann
 transfer of a ``RESYNC`` write and four edges after its response, because the specification leaves
 the order free there. The merge model lists any other point where the specification leaves the
 order free and the stimulus reached it (the start of a play and an errored last beat one edge
-apart, a buffer release and a first beat); ``ab_fcs_twin`` reaches the first of these.
+apart, a buffer release and a first beat, a beat captured at its own frame's release edge);
+``ab_fcs_twin`` reaches the first of these.
 
 Running
 -------

@@ -77,6 +77,8 @@ class kw_merge_frame;
     verdict_edge = -1;
     end_merged = -1;
     drop_due = -1;
+    release_low = -1;
+    release_high = -1;
   endfunction
 
   function int unsigned beats();
@@ -101,9 +103,17 @@ class kw_merge_frame;
     return capture[sequence_beat < capture.size() ? sequence_beat : capture.size() - 1];
   endfunction
 
-  // Beats kept in the buffer
-  function int unsigned stored_beats(int unsigned limit);
-    return capture.size() > limit ? limit : capture.size();
+  // Beats written into the buffer: those captured before the release, at most limit. A beat
+  // captured at the release edge itself counts only in the late view.
+  function int unsigned written_beats(int unsigned limit, bit late);
+    int unsigned count;
+
+    count = 0;
+    foreach (capture[i]) begin
+      if (release_low >= 0 && (late ? capture[i] > release_high : capture[i] >= release_low)) break;
+      count++;
+    end
+    return count > limit ? limit : count;
   endfunction
 
   // Messages of this copy are processed: judged new, or a complete single-line pass
@@ -471,7 +481,7 @@ class kw_merge;
       if (kept) counting = 1;
       if (!counting) continue;
       frame_count++;
-      beat_count += frame.stored_beats(frame_beats);
+      beat_count += frame.written_beats(frame_beats, late);
     end
   endfunction
 

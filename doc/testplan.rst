@@ -132,12 +132,15 @@ before the traffic. Register writes that a test places in mid-traffic (``LINE_CT
 
 After the traffic, the cycle-level merge model (``kw_merge`` in ``dv/tb/kw_merge.svh``) takes every
 frame of both ports with its capture edges, channel, sequence number and FCS flag, and the
-``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response, and the
-``IDLE_LIMIT`` writes from their response edge. An ``IDLE_LIMIT`` write keeps the count of idle
-cycles, so a limit below the count sets ``DOWN`` at once. It predicts which copies enter the
-merged stream and each beat's merged edge. For the buffer check at a first beat, each frame of the
-line counts the beats captured before its release, at most 96, so a copy that passes through
-counts only up to its verdict edge and a copy dropped before its end stops counting there.
+``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response. The idle timers take
+``IDLE_LIMIT`` and ``LINE_CTRL`` writes from edge v, the edge before the first at which the
+write's ``s_axil_bvalid`` is sampled high. The model keeps an idle count per enabled line that
+restarts at the release of the internal reset, the edge after each first beat and, for a line that
+a write enables, edge v - 1, and it sets ``DOWN`` at the first edge at which a limit other than 0
+is in effect and the count has reached it. It predicts which copies enter the merged stream and
+each beat's merged edge. For the buffer check at a first beat, each frame of the line counts the
+beats captured before its release, at most 96, so a copy that passes through counts only up to its
+verdict edge and a copy dropped before its end stops counting there.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L
@@ -145,9 +148,12 @@ after its trigger beat at its port, one of a copy that waited L plus the wait of
 beat, and a retract 4 plus the wait of the errored last beat. The latency line counts only
 records that did not wait. The per-line counters and ``LOST`` come from the merge model, and
 ``LINE_STATUS``, ``NEWEST[k]``, ``LONGEST_WAIT`` and the ``LINE_DOWN`` bits of ``IRQ_STATUS`` are
-compared with it at the end. ``LINE_STATUS`` is also read every 5 to 60 cycles during the traffic
+compared with it at the end, the ``LINE_DOWN`` bits counting only a line going down after the
+latest clear of its bit. ``LINE_STATUS`` is also read every 5 to 60 cycles during the traffic
 (except in ``ab_rate``), and a read that differs from the model at its response edge is replayed
-over its span, with ``DOWN`` allowed to change up to two edges either side of the model. A
+over its span. Its ``DOWN`` bits must match the model at an edge from the read's address transfer
+to the edge before its response, and its other bits at an edge from three before the address to
+the response. A
 two-line run prints two more lines: the counters of each line, and the delayed frames, the longest
 wait and the records that left after a wait.
 
@@ -616,9 +622,15 @@ Tests
        ``irq``, RW1C of each
    * - ``ab_idle_limit``
      - ``IDLE_LIMIT`` of 400 written while line A has been idle since reset, then a limit of 5,000,
-       1,000 quiet cycles on both lines and a limit of 300
-     - a limit written below the count sets ``DOWN`` within 2 edges. Known issue: ``DOWN_A`` stays
-       clear after the first write
+       1,000 quiet cycles on both lines and a limit of 300; then a limit of 0 with both lines down,
+       line B disabled and enabled again, and a limit of 100; then, after a clear of both
+       ``LINE_DOWN`` bits and under a limit of 200, first beats of line A exactly 200 edges apart
+       and a gap of 201 edges on line B
+     - a limit written below the count sets ``DOWN`` at edge v, a limit of 0 leaves ``DOWN`` set,
+       disabling a line clears its ``DOWN`` and enabling it restarts its count at v - 1, a first
+       beat at the edge the count reaches the limit takes the line down for one edge
+       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear). Known issue: ``DOWN_A`` stays clear after the
+       first write
    * - ``ab_overflow``
      - one line sends 80-beat datagrams back to back while the other line's own datagrams of
        another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in

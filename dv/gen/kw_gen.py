@@ -1851,7 +1851,9 @@ def gen_ab_line_down(rng):
 
 
 def gen_ab_idle_limit(rng):
-    """IDLE_LIMIT written below the count of idle cycles, which sets DOWN within 2 edges."""
+    """IDLE_LIMIT written below the idle count, which sets DOWN at once, a limit of 0 that leaves
+    DOWN set, LINE_CTRL clearing DOWN and restarting the count, and first beats exactly at and one
+    edge past the limit."""
     feed, stim, prof, lines = ab_feed(rng)
     # Line A has been idle since reset when the limit is first written
     stim.register(0, "IDLE_LIMIT", 0, 400)
@@ -1863,11 +1865,34 @@ def gen_ab_idle_limit(rng):
     stim.register(at, "IDLE_LIMIT", 0, 5000)
     at += 1000
     stim.register(at, "IDLE_LIMIT", 0, 300)
-    lines.cursor = at + 300
+    # Both lines down: a limit of 0 leaves DOWN set, disabling line B clears its DOWN, enabling it
+    # again restarts its count, and a limit of 100 sets DOWN_B again 100 edges after the restart
+    stim.register(at + 60, "IDLE_LIMIT", 0, 0)
+    stim.register(at + 120, "LINE_CTRL", 0, 1)
+    stim.register(at + 180, "LINE_CTRL", 0, 3)
+    stim.register(at + 240, "IDLE_LIMIT", 0, 100)
+    stim.register(at + 400, "IDLE_LIMIT", 0, 5000)
+    lines.cursor = at + 450
     for _ in range(20):
         lines.datagram(idle=rng.randrange(0, 40))
+
+    # Clear the line-down interrupts, then first beats of line A exactly the limit apart, which
+    # keep it up, and one gap of line B one edge longer, which takes it down for one edge
+    limit = 200
+    edge = EdgePlacer(lines)
     at = lines.later() + 20
-    stim.register(at, "IDLE_LIMIT", 0, 0)
+    stim.register(at, "IRQ_STATUS", 0, (1 << 4) | (1 << 5))
+    first_a = at + 60
+    first_b = at + 70
+    edge.put(0, first_a, edge.sized(6))
+    edge.put(1, first_b, edge.sized(6))
+    stim.register(at + 100, "IDLE_LIMIT", 0, limit)
+    edge.put(0, first_a + limit, edge.sized(6))
+    edge.put(0, first_a + 2 * limit, edge.sized(6))
+    edge.put(1, first_b + limit + 1, edge.sized(6))
+    edge.put(1, first_b + 2 * limit + 1, edge.sized(6))
+    stim.register(first_a + 2 * limit + 60, "IDLE_LIMIT", 0, 0)
+    lines.cursor = first_a + 2 * limit + 120
     return feed, stim
 
 

@@ -156,7 +156,8 @@ endclass
 
 // Cycle-level model of the merge of lines A and B.
 // Add every frame with add_frame() before the model reaches its first capture edge, and give
-// LINE_CTRL, IDLE_LIMIT, RESYNC and LONGEST_WAIT writes with the edge from which the arbiter acts on them. Then
+// LINE_CTRL, IDLE_LIMIT, RESYNC and LONGEST_WAIT writes with the edge from which the arbiter acts on them
+// (for LINE_CTRL, optionally also the edge v of the idle timers). Then
 // call run_until(at). Each frame then holds its verdict, the merged edge of each beat (wait_of)
 // and accepted(); beats[] lists the merged stream in order; counters, lost[], newest[], seeded,
 // lead, down, longest_wait and down_events[] give the status. Edges are capture edges at the ports.
@@ -177,6 +178,8 @@ class kw_merge;
   kw_merge_frame         pending               [2]   [$];
   longint                enable_edge           [$];
   bit            [ 1:0]  enable_value          [$];
+  longint                timer_edge            [$];
+  bit            [ 1:0]  timer_value           [$];
   longint                limit_edge            [$];
   int unsigned           limit_value           [$];
   longint                resync_edge           [$];
@@ -216,6 +219,9 @@ class kw_merge;
   kw_merge_outcome_e     note_outcome          [2];
   bit                    lead_before;
   longint                idle_start            [2];
+  longint                idle_restart          [2];
+  bit            [ 1:0]  timed;
+  bit                    timer_separate;
   bit                    lead_next;
   bit                    claimed               [2];
   int                    claim_channel         [2];
@@ -259,6 +265,7 @@ class kw_merge;
       note_outcome[l] = MERGE_OPEN;
       claimed[l] = 0;
       idle_start[l] = at;
+      idle_restart[l] = -1;
       down_edge[l] = -1;
       down_events[l].delete();
       for (int k = 0; k < MERGE_COUNTERS; k++) counters[l][k] = 0;
@@ -274,15 +281,29 @@ class kw_merge;
     lead_before = 0;
     lead_moves = 0;
     down = 2'b00;
+    timed = 2'b01;
     longest_wait = 0;
     beats.delete();
     free_orders.delete();
   endfunction
 
   // Settings, from the edge at which the arbiter acts on them
-  function void set_enable(longint at, bit [1:0] value);
+  // LINE_CTRL: frames sample the enables from edge at. With timer_at, the edge v of the write, a line
+  // that the write enables restarts its idle count at v - 1 and one that it disables stops at v;
+  // without it, the idle timers follow the enables at edge at.
+  function void set_enable(longint at, bit [1:0] value, longint timer_at = -1);
     enable_edge.push_back(at);
     enable_value.push_back(value);
+    if (timer_at >= 0) begin
+      timer_separate = 1;
+      timer_edge.push_back(timer_at);
+      timer_value.push_back(value);
+    end
+  endfunction
+
+  // The idle counts of the enabled lines restart at the release of the internal reset
+  function void set_reset_release(longint at);
+    for (int l = 0; l < 2; l++) idle_start[l] = at;
   endfunction
 
   function void set_idle_limit(longint at, int unsigned value);
@@ -510,9 +531,8 @@ class kw_merge;
     frame.dual = enable == 2'b11 || waiting.size() > 0 ||
         holder != null && (holder.dual || holder.line != l);
 
-    // Restart the idle timer
-    idle_start[l] = now;
-    down[l] = 0;
+    // Restart the idle count at the next edge, which also clears DOWN
+    idle_restart[l] = now + 1;
 
     // A runt is never written
     if (frame.beats() < 2) begin
@@ -650,19 +670,32 @@ class kw_merge;
     end
   endfunction
 
-  // Idle timers: DOWN is set at the first edge that reaches the limit
+  // Idle timers: a first beat restarts the count at the next edge, and DOWN is set at the first
+  // edge at which a limit other than 0 is in effect and the count has reached it
   function void time_lines();
     for (int l = 0; l < 2; l++) begin
-      if (!enable[l]) begin
+      longint count;
+
+      if (!line_timed(l)) begin
         down[l] = 0;
         continue;
       end
-      if (idle_limit != 0 && !down[l] && now - idle_start[l] >= longint'(idle_limit)) begin
+      if (idle_restart[l] == now) begin
+        idle_start[l] = now;
+        down[l] = 0;
+      end
+      count = now - idle_start[l];
+      if (count > longint'(32'hFFFF_FFFF)) count = longint'(32'hFFFF_FFFF);
+      if (idle_limit != 0 && !down[l] && count >= longint'(idle_limit)) begin
         down[l] = 1;
         down_edge[l] = now;
         down_events[l].push_back(now);
       end
     end
+  endfunction
+
+  function bit line_timed(int unsigned line);
+    return timer_separate ? timed[line] : enable[line];
   endfunction
 
   // Settings that take effect at this edge
@@ -673,7 +706,7 @@ class kw_merge;
           foreach (seeded[c]) seeded[c] = 0;
         end
         for (int l = 0; l < 2; l++) begin
-          if (!enable[l] && enable_value[i][l]) idle_start[l] = now;
+          if (!timer_separate && !enable[l] && enable_value[i][l]) idle_start[l] = now;
 
           // Waiting frames of a disabled line are dropped without a count
           if (enable[l] && !enable_value[i][l]) begin
@@ -688,7 +721,21 @@ class kw_merge;
         enable = enable_value[i];
       end
     end
-    // A new limit keeps the count, so a limit below it sets DOWN at once
+    // Idle timers of a LINE_CTRL write: an enabled line restarts at v - 1, a disabled one stops at v
+    foreach (timer_edge[i]) begin
+      for (int l = 0; l < 2; l++) begin
+        if (timer_value[i][l] && !timed[l] && timer_edge[i] - 1 == now) begin
+          timed[l] = 1;
+          idle_start[l] = now;
+        end
+        if (!timer_value[i][l] && timed[l] && timer_edge[i] == now) begin
+          timed[l] = 0;
+          down[l] = 0;
+        end
+      end
+    end
+
+    // A new limit keeps the count, so a limit at or below it sets DOWN at once
     foreach (limit_edge[i]) if (limit_edge[i] == now) idle_limit = limit_value[i];
     foreach (resync_edge[i]) begin
       if (resync_edge[i] == now) begin

@@ -1497,6 +1497,8 @@ package kw_tb_pkg;
     longint b_edge;
     longint a_edge;
     longint issued;
+    // First edge at which the write's bvalid was sampled high
+    longint bvalid_edge = -1;
 
     // Request whose response this one waits for. It is issued at the edge of that response, so its
     // valid is high at the next edge, the first at which a master may follow the response.
@@ -1608,6 +1610,7 @@ package kw_tb_pkg;
         w_wait[0].w_edge = edge_now;
         void'(w_wait.pop_front());
       end
+      if (bvalid && b_wait.size() > 0 && b_wait[0].bvalid_edge < 0) b_wait[0].bvalid_edge = edge_now;
       if (bvalid && b_wait.size() == 0) set_error("write response without a write");
       else if (bvalid && bready) begin
         kw_axil_req req = b_wait.pop_front();

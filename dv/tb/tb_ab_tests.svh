@@ -7,11 +7,15 @@
   longint      enable_at[$];
   bit [1:0]    enable_to[$];
   longint      enable_data_at[$];
+  longint      enable_timer_at[$];
   longint      resync_at[$];
   bit [31:0]   resync_to[$];
   longint      resync_data_at[$];
   longint      limit_at[$];
   int unsigned limit_to[$];
+  longint      irq_clear_at[$];
+  longint      irq_clear_data_at[$];
+  bit [1:0]    irq_clear_lines[$];
   longint      ab_base;
   bit          ab_sampling;
 
@@ -29,14 +33,17 @@
       "SEQUENCE_FIELD": return REG_SEQUENCE_FIELD;
       "IDLE_LIMIT": return REG_IDLE_LIMIT;
       "RESYNC": return REG_RESYNC;
+      "IRQ_STATUS": return REG_IRQ_STATUS;
       default: return REG_LONGEST_WAIT;
     endcase
   endfunction
 
-  // Write a second-line register and note when it takes effect
+  // Write a second-line register, or clear IRQ_STATUS bits, and note when it takes effect. The
+  // idle timers act on a LINE_CTRL or IDLE_LIMIT write from edge v, the edge before its bvalid is
+  // first sampled high.
   task automatic line_write(string name, bit [31:0] value);
     kw_axil_req req;
-    if (!(name inside {"LINE_CTRL", "SEQUENCE_FIELD", "IDLE_LIMIT", "RESYNC", "LONGEST_WAIT"}))
+    if (!(name inside {"LINE_CTRL", "SEQUENCE_FIELD", "IDLE_LIMIT", "RESYNC", "LONGEST_WAIT", "IRQ_STATUS"}))
       fail({"stimulus: unknown register ", name});
     axil_write(reg_addr(line_reg(name)), value, req);
     if (req.resp != 2'b00) fail($sformatf("write of %s got response %0d", name, req.resp));
@@ -46,6 +53,7 @@
         enable_at.push_back(req.b_edge + 2);
         enable_to.push_back(value[1:0]);
         enable_data_at.push_back(req.w_edge);
+        enable_timer_at.push_back(req.bvalid_edge - 1);
       end
       "RESYNC": begin
         resync_at.push_back(req.b_edge + 2);
@@ -53,8 +61,13 @@
         resync_data_at.push_back(req.w_edge);
       end
       "IDLE_LIMIT": begin
-        limit_at.push_back(req.b_edge);
+        limit_at.push_back(req.bvalid_edge - 1);
         limit_to.push_back(value);
+      end
+      "IRQ_STATUS": begin
+        irq_clear_at.push_back(req.b_edge);
+        irq_clear_data_at.push_back(req.w_edge);
+        irq_clear_lines.push_back(value[IrqLineDownB:IrqLineDownA]);
       end
       "SEQUENCE_FIELD": sequence_word = value[9:0];
       default: ;
@@ -132,7 +145,8 @@
     int unsigned next_read = 0;
     bit lead_before = 0;
     merge = new(Cfg.sequence_window, Filters, Cfg.line_buffer_beats, Cfg.line_buffer_frames);
-    foreach (enable_at[i]) merge.set_enable(enable_at[i], enable_to[i]);
+    merge.set_reset_release(first_ready_edge - 2);
+    foreach (enable_at[i]) merge.set_enable(enable_at[i], enable_to[i], enable_timer_at[i]);
     foreach (resync_at[i]) merge.resync(resync_at[i], resync_to[i]);
     foreach (limit_at[i]) merge.set_idle_limit(limit_at[i], limit_to[i]);
     both[0] = stream.sent;
@@ -213,9 +227,14 @@
 
     // Arbiter counters and status
     for (int l = 0; l < 2; l++) begin
+      longint cleared = -1;
       for (int k = 0; k < LineCounters; k++) model.count[CNT_LINE_ACCEPTED+LineCounters*l+k] = merge.counters[l][k];
-      down_seen[l] = merge.down_events[l].size() > 0;
-      if (down_seen[l]) cover_line_down(l);
+
+      // Line-down interrupts since the latest clear of their bit
+      foreach (irq_clear_at[i]) if (irq_clear_lines[i][l] && irq_clear_at[i] > cleared) cleared = irq_clear_at[i];
+      down_seen[l] = 0;
+      foreach (merge.down_events[l][k]) if (merge.down_events[l][k] > cleared) down_seen[l] = 1;
+      if (merge.down_events[l].size() > 0) cover_line_down(l);
     end
     for (int c = 0; c < Filters; c++) model.count[CNT_LOST+c] = merge.lost[c];
     $display("[tb] merge model: %0d copies in the merged stream, %0d accepted, %0d lead changes",
@@ -270,31 +289,26 @@
   // Replay the merge model over a read's span and look for the value read
   function automatic bit status_seen(kw_axil_req rd);
     kw_merge replay = new(Cfg.sequence_window, Filters, Cfg.line_buffer_beats, Cfg.line_buffer_frames);
-    foreach (enable_at[i]) replay.set_enable(enable_at[i], enable_to[i]);
+    bit upper_seen = 0;
+    bit down_seen_in_span = 0;
+    replay.set_reset_release(first_ready_edge - 2);
+    foreach (enable_at[i]) replay.set_enable(enable_at[i], enable_to[i], enable_timer_at[i]);
     foreach (resync_at[i]) replay.resync(resync_at[i], resync_to[i]);
     foreach (limit_at[i]) replay.set_idle_limit(limit_at[i], limit_to[i]);
     foreach (merge.frames[i])
       void'(replay.add_frame(merge.frames[i].line, merge.frames[i].capture, merge.frames[i].channel,
                              merge.frames[i].sequence_beat, merge.frames[i].number, merge.frames[i].fcs_error));
-    // DOWN may be set up to 2 edges late and cleared up to 2 edges after a first beat
+    // The lead and seeded bits may come from a few edges around the read. DOWN comes from an edge
+    // from the read's address transfer to the edge before its response.
     replay.run_until(rd.a_edge - 3);
     for (longint e = rd.a_edge - 3; e <= rd.b_edge; e++) begin
       bit [31:0] want;
       replay.run_until(e);
       want = {replay.seeded_mask()[15:0], 11'd0, replay.lead, 2'd0, replay.down};
-      if (want[31:4] == rd.rdata[31:4] && (rd.rdata[1:0] == want[1:0] || rd.rdata[1:0] == down_around(replay, e)))
-        return 1;
+      if (want[31:2] == rd.rdata[31:2]) upper_seen = 1;
+      if (e >= rd.a_edge && e < rd.b_edge && want[1:0] == rd.rdata[1:0]) down_seen_in_span = 1;
     end
-    return 0;
-  endfunction
-
-  // DOWN bits an edge or two either side of the model's
-  function automatic bit [1:0] down_around(kw_merge replay, longint e);
-    bit [1:0] value = replay.down;
-    for (int l = 0; l < 2; l++)
-      foreach (replay.down_events[l][k])
-        if (replay.down_events[l][k] > e - 3 && replay.down_events[l][k] <= e + 2) value[l] = ~value[l];
-    return value;
+    return upper_seen && down_seen_in_span;
   endfunction
 
   // A twin held in its buffer while its first copy ended errored, by how the twin ended
@@ -393,9 +407,17 @@
     if (at_first == 0 || too_long == 0) board.error("stimulus: the buffer was not filled, or no frame reached its 97th beat");
   endfunction
 
-  // No first beat may fall where a LINE_CTRL write's order is free, and no verdict or sequence beat
-  // of a channel where a RESYNC write's order is free
+  // No first beat may fall where a LINE_CTRL write's order is free, no verdict or sequence beat
+  // of a channel where a RESYNC write's order is free, and no line may go down near a clear of its
+  // interrupt bit
   function automatic void check_write_windows();
+    foreach (irq_clear_at[i])
+      for (int l = 0; l < 2; l++)
+        foreach (merge.down_events[l][k])
+          if (irq_clear_lines[i][l] && merge.down_events[l][k] >= irq_clear_data_at[i] - 2 &&
+              merge.down_events[l][k] <= irq_clear_at[i] + 2)
+            board.error($sformatf("stimulus: line %s goes down at edge %0d, next to the IRQ_STATUS clear at %0d",
+                                  l == 0 ? "A" : "B", merge.down_events[l][k], irq_clear_at[i]));
     foreach (enable_at[i]) begin
       longint low = enable_data_at[i];
       longint high = enable_at[i] + 2;
@@ -493,6 +515,10 @@
     enable_at.delete();
     enable_to.delete();
     enable_data_at.delete();
+    enable_timer_at.delete();
+    irq_clear_at.delete();
+    irq_clear_data_at.delete();
+    irq_clear_lines.delete();
     resync_at.delete();
     resync_to.delete();
     resync_data_at.delete();

@@ -138,9 +138,10 @@ write's ``s_axil_bvalid`` is sampled high. The model keeps an idle count per ena
 restarts at the release of the internal reset, the edge after each first beat and, for a line that
 a write enables, edge v - 1, and it sets ``DOWN`` at the first edge at which a limit other than 0
 is in effect and the count has reached it. It predicts which copies enter the merged stream and
-each beat's merged edge. For the buffer check at a first beat, each frame of the line counts the
-beats captured before its release, at most 96, so a copy that passes through counts only up to its
-verdict edge and a copy dropped before its end stops counting there.
+each beat's merged edge. For the buffer check at a first beat, each dual-line frame of the line
+counts the beats captured before its release, at most 96, so a copy that passes through counts
+only up to its verdict edge and a copy dropped before its end stops counting there. A single-line
+frame takes no space.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L

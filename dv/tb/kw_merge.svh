@@ -103,8 +103,8 @@ class kw_merge_frame;
     return capture[sequence_beat < capture.size() ? sequence_beat : capture.size() - 1];
   endfunction
 
-  // Beats written into the buffer: those captured before the release, at most limit. A beat
-  // captured at the release edge itself counts only in the late view.
+  // Beats of a dual-line frame written into the buffer: those captured before the release, at most
+  // limit. A beat captured at the release edge itself counts only in the late view.
   function int unsigned written_beats(int unsigned limit, bit late);
     int unsigned count;
 
@@ -534,14 +534,8 @@ class kw_merge;
     // Restart the idle count at the next edge, which also clears DOWN
     idle_restart[l] = now + 1;
 
-    // A runt is never written
-    if (frame.beats() < 2) begin
-      candidate = 1;
-      return;
-    end
-    if (!frame.dual) begin
-      frame.buffered = 1;
-      ring[l].push_back(frame);
+    // A runt and a single-line frame are never written
+    if (frame.beats() < 2 || !frame.dual) begin
       candidate = 1;
       return;
     end

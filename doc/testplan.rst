@@ -141,7 +141,10 @@ is in effect and the count has reached it. It predicts which copies enter the me
 each beat's merged edge. For the buffer check at a first beat, each dual-line frame of the line
 counts the beats captured before its release, at most 96, so a copy that passes through counts
 only up to its verdict edge and a copy dropped before its end stops counting there. A single-line
-frame takes no space.
+frame takes no space. A frame without a sequence beat (not IPv4, a fragment, not UDP, or a UDP
+length under 8 in the beat before the first payload byte) is known to have no channel at its last
+beat, and one that fails only the header checksum or a UDP length check in the beat of the first
+payload byte at its sequence beat.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L

@@ -24,6 +24,8 @@ package kw_tb_pkg;
   localparam int unsigned LineCounters = 6;
   localparam int unsigned MaxMessages = 8;
   localparam int unsigned MinMessage = 16;
+  // Sequence beat of a frame that has none
+  localparam int unsigned NoSequenceBeat = 32'hFFFF_FFFF;
 
   // Register kinds, numbered as in kw_dpi.c
   typedef enum int unsigned {
@@ -913,7 +915,8 @@ package kw_tb_pkg;
     endfunction
 
     // Channel (lowest matching filter entry, -1 for none), sequence number and sequence beat of a
-    // frame, with the sequence field {BIG_ENDIAN, WIDE, OFFSET}
+    // frame, with the sequence field {BIG_ENDIAN, WIDE, OFFSET}. A frame without a sequence beat
+    // gets NoSequenceBeat, so it is known to have no channel at its last beat.
     static function int frame_channel(kw_frame fr, bit [9:0] field, output bit [31:0] number,
                                       output int unsigned sequence_beat);
       byte unsigned b[];
@@ -928,30 +931,35 @@ package kw_tb_pkg;
       int unsigned dport;
       kw_global g = fr.global_cfg;
       number = 0;
-      sequence_beat = 0;
+      sequence_beat = NoSequenceBeat;
+
+      // Checks whose bytes lie before the beat of the first payload byte take the sequence beat away
       if (fr.beats() < 2 || flen < 14) return -1;
       b = fr.data.bytes;
       if (get16(b, 12) == 16'h8100) h = 18;
       if (flen < h + 20 || get16(b, h - 2) != 16'h0800) return -1;
       ihl = b[h] & 8'h0F;
       if ((b[h] >> 4) != 4 || ihl < 5) return -1;
+      if ((get16(b, h + 6) & 16'h3FFF) != 0 || b[h+9] != 17) return -1;
       u = h + 4 * ihl;
       if (flen < u + 8) return -1;
+      payload = u + 8;
+      if (get16(b, u + 4) < 8 && payload % BeatBytes == 2) return -1;
+      sequence_beat = (payload + field[7:0] + width - 1) / BeatBytes;
+      if (sequence_beat < payload / BeatBytes + 1) sequence_beat = payload / BeatBytes + 1;
+
+      // The header checksum and a UDP length in the beat of the first payload byte leave it
       for (int i = 0; i < 2 * ihl; i++) sum += get16(b, h + 2 * i);
       while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
-      if (sum[15:0] != 16'hFFFF || (get16(b, h + 6) & 16'h3FFF) != 0 || b[h+9] != 17 || get16(b, u + 4) < 8)
-        return -1;
+      if (sum[15:0] != 16'hFFFF || get16(b, u + 4) < 8) return -1;
       dst = {b[h+16], b[h+17], b[h+18], b[h+19]};
       dport = get16(b, u + 2);
-      payload = u + 8;
 
       // Low 32 bits: the first four bytes little-endian, the last four big-endian
       for (int i = 0; i < 4; i++) begin
         int unsigned at = field[9] ? payload + field[7:0] + width - 1 - i : payload + field[7:0] + i;
         number[8*i+:8] = at < flen ? b[at] : 8'h00;
       end
-      sequence_beat = (payload + field[7:0] + width - 1) / BeatBytes;
-      if (sequence_beat < payload / BeatBytes + 1) sequence_beat = payload / BeatBytes + 1;
       for (int k = 0; k < Filters; k++)
         if (g.filter_en[k] && (!g.filter_port_en[k] || g.filter_port[k] == dport) &&
             (!g.filter_group_en[k] || g.filter_group[k] == dst))

@@ -217,6 +217,8 @@ class kw_merge;
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
   kw_merge_outcome_e     note_outcome          [2];
+  int                    errored_channel       [2];
+  bit            [31:0]  errored_number        [2];
   bit                    lead_before;
   longint                idle_start            [2];
   longint                idle_restart          [2];
@@ -263,6 +265,8 @@ class kw_merge;
       note_channel[l] = -1;
       note_number[l] = 0;
       note_outcome[l] = MERGE_OPEN;
+      errored_channel[l] = -1;
+      errored_number[l] = 0;
       claimed[l] = 0;
       idle_start[l] = at;
       idle_restart[l] = -1;
@@ -504,6 +508,25 @@ class kw_merge;
       frame_count++;
       beat_count += frame.written_beats(frame_beats, late);
     end
+  endfunction
+
+  // Lead rule 3 against a line at this edge: its latest errored copy, known at the last edge, has a
+  // twin on the other line whose sequence beat has been captured, which has not ended errored, and
+  // which its buffer still holds after this edge
+  function bit errored_twin_held(int unsigned line);
+    if (errored_channel[line] < 0) return 0;
+    foreach (ring[1-line][i]) begin
+      kw_merge_frame twin;
+
+      twin = ring[1-line][i];
+      if (!twin.dual || !twin.buffered || !twin.numbered()) continue;
+      if (twin.channel != errored_channel[line] || twin.number != errored_number[line]) continue;
+      if (twin.capture[twin.sequence_beat] > now - 1) continue;
+      if (twin.fcs_error && twin.beats() <= frame_beats && twin.last_edge() <= now - 1) continue;
+      if (twin.release_low >= 0 && twin.release_low <= now) continue;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function bit line_waits(int unsigned line);
@@ -795,18 +818,12 @@ class kw_merge;
   function void step();
     kw_merge_frame starting[$];
     bit            claims  [2];
+    bit            against [2];
+    bit            errored_lead;
 
     apply_settings();
     lead_before = lead;
     lead = lead_next;
-
-    // Lead rule 2: both lines' latest sequence beats carry one number, errored on the leading line
-    // and good on the other, as known at the last edge
-    if (note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
-        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD) begin
-      lead_next = !lead;
-      lead_moves++;
-    end
 
     // Waiting frames dropped at this edge: number received, errored last beat
     drop_received();
@@ -817,6 +834,17 @@ class kw_merge;
       if (!frame.fcs_error || frame.last_edge() > now - play_delay) continue;
       drop_at(frame, frame.last_edge() + 2 > now ? frame.last_edge() + 2 : now);
       i--;
+    end
+
+    // Lead rules 2 and 3, as known at the last edge and with the releases up to this one: the lead
+    // leaves a line whose copy ended errored while the other line's copy of the number ended good,
+    // or whose latest errored copy has a twin held in the other line's buffer
+    for (int l = 0; l < 2; l++) against[l] = errored_twin_held(l);
+    errored_lead = note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
+        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD;
+    if ((errored_lead || against[lead]) && !against[!lead]) begin
+      lead_next = !lead;
+      lead_moves++;
     end
 
     // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
@@ -867,6 +895,10 @@ class kw_merge;
         end
         if (frame.numbered() && i == int'(frame.beats()) - 1) begin
           note_outcome[l] = frame.fcs_error ? MERGE_ERRORED : MERGE_GOOD;
+          if (frame.fcs_error) begin
+            errored_channel[l] = frame.channel;
+            errored_number[l] = frame.number;
+          end
         end
         if (!frame.numbered() && frame.unnumbered_edge() == now && frame.state == MERGE_WAITING) begin
           drop_at(frame, now + 1);
@@ -881,7 +913,8 @@ class kw_merge;
 
     // Lead: claims of the last edge, against the other line's notes up to this edge
     for (int l = 0; l < 2; l++) begin
-      claims[l] = claimed[l] && !(note_channel[1-l] == claim_channel[l] && note_number[1-l] == claim_number[l]);
+      claims[l] = claimed[l] && !(note_channel[1-l] == claim_channel[l] && note_number[1-l] == claim_number[l]) &&
+          !against[l];
     end
     if (claims[0] != claims[1]) begin
       if (lead_next != claims[1]) lead_moves++;

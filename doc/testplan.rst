@@ -672,9 +672,12 @@ Tests
      - frames placed at exact edges: a frame of line B that starts 0, 1 and 2 edges after the
        stream frees while an earlier frame of line B waits for its twin to leave, and a play of
        line A preempted by the leading line B 1, 2 and 3 edges after its errored last beat arrived
-       (and once at its verdict edge)
+       (and once at its verdict edge), and a play of line B whose twin line A accepted, preempted
+       by the leading line A at the edge of its errored last beat and one edge later
      - a first beat waits behind its line's waiting frame until that frame is dropped as already
-       received; a preempted play whose errored last beat has arrived is dropped the edge after
+       received; a preempted play whose errored last beat has arrived is dropped the edge after;
+       a twin preempted at its errored last beat is dropped as already received the edge after
+       and counted in ``LINE_DUPLICATE``. Known issue: that drop is not counted
    * - ``ab_rate``
      - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
        moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams

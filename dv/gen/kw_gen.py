@@ -2033,6 +2033,20 @@ def gen_ab_waiting(rng):
         edge.put(1, u, edge.sized(20))
         edge.put(0, u + 17, edge.sized(5), fcs=1)
         edge.put(1, u + offset, edge.sized(8))
+
+    # A play of line B whose twin line A accepted, preempted by the leading line A at the edge of
+    # its own errored last beat (u + 8) and one edge later. Its play starts at u + 6 and its
+    # sequence beat is captured at u + 7. Preempted at u + 8, it still waits at u + 8 and is
+    # dropped as already received at u + 9 and counted. Preempted at u + 9, it is dropped at u + 10
+    # without a count.
+    for offset in (8, 9):
+        t = edge.block()
+        edge.lead_to_a(t)
+        u = t + 60
+        twin = edge.sized(5)
+        edge.put(0, u, twin)
+        edge.put(1, u + 4, twin, fcs=1)
+        edge.put(0, u + offset, edge.sized(8))
     return feed, stim
 
 

@@ -132,9 +132,19 @@ before the traffic. Register writes that a test places in mid-traffic (``LINE_CT
 
 After the traffic, the cycle-level merge model (``kw_merge`` in ``dv/tb/kw_merge.svh``) takes every
 frame of both ports with its capture edges, channel, sequence number and FCS flag, and the
-``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response, and the
-``IDLE_LIMIT`` writes from their response edge. An ``IDLE_LIMIT`` write keeps the count of idle
-cycles, so a limit below the count sets ``DOWN`` at once. It predicts which copies enter the merged stream and each beat's merged edge.
+``LINE_CTRL`` and ``RESYNC`` writes, each from two edges after its response. The idle timers take
+``IDLE_LIMIT`` and ``LINE_CTRL`` writes from edge v, the edge before the first at which the
+write's ``s_axil_bvalid`` is sampled high. The model keeps an idle count per enabled line that
+restarts at the release of the internal reset, the edge after each first beat and, for a line that
+a write enables, edge v - 1, and it sets ``DOWN`` at the first edge at which a limit other than 0
+is in effect and the count has reached it. It predicts which copies enter the merged stream and
+each beat's merged edge. For the buffer check at a first beat, each dual-line frame of the line
+counts the beats captured before its release, at most 96, so a copy that passes through counts
+only up to its verdict edge and a copy dropped before its end stops counting there. A single-line
+frame takes no space. A frame without a sequence beat (not IPv4, a fragment, not UDP, or a UDP
+length under 8 in the beat before the first payload byte) is known to have no channel at its last
+beat, and one that fails only the header checksum or a UDP length check in the beat of the first
+payload byte at its sequence beat.
 The transaction-level model then counts the ``RX_*`` counters over every frame that a line did
 not ignore, and processes the messages of the copies accepted into the merged stream, in merged
 order, at their merged edges. A record of a copy that did not wait is therefore due exactly L
@@ -142,9 +152,12 @@ after its trigger beat at its port, one of a copy that waited L plus the wait of
 beat, and a retract 4 plus the wait of the errored last beat. The latency line counts only
 records that did not wait. The per-line counters and ``LOST`` come from the merge model, and
 ``LINE_STATUS``, ``NEWEST[k]``, ``LONGEST_WAIT`` and the ``LINE_DOWN`` bits of ``IRQ_STATUS`` are
-compared with it at the end. ``LINE_STATUS`` is also read every 5 to 60 cycles during the traffic
+compared with it at the end, the ``LINE_DOWN`` bits counting only a line going down after the
+latest clear of its bit. ``LINE_STATUS`` is also read every 5 to 60 cycles during the traffic
 (except in ``ab_rate``), and a read that differs from the model at its response edge is replayed
-over its span, with ``DOWN`` allowed to change up to two edges either side of the model. A
+over its span. Its ``DOWN`` bits must match the model at an edge from the read's address transfer
+to the edge before its response, and its other bits at an edge from three before the address to
+the response. A
 two-line run prints two more lines: the counters of each line, and the delayed frames, the longest
 wait and the records that left after a wait.
 
@@ -165,7 +178,8 @@ four edges after its response, or a verdict or sequence beat of a resynced chann
 transfer of a ``RESYNC`` write and four edges after its response, because the specification leaves
 the order free there. The merge model lists any other point where the specification leaves the
 order free and the stimulus reached it (the start of a play and an errored last beat one edge
-apart, a buffer release and a first beat); ``ab_fcs_twin`` reaches the first of these.
+apart, a buffer release and a first beat, a beat captured at its own frame's release edge);
+``ab_fcs_twin`` reaches the first of these.
 
 Running
 -------
@@ -591,7 +605,9 @@ Tests
        state-based features; two seeds
      - a held twin played after an errored first copy, ending good and errored; mark clearing;
        the state RAM word for word (``check_state``), ``no_loss``; the lead moving off a line
-       whose copy ended errored
+       whose copy ended errored, and off a line whose latest errored copy has a twin held in the
+       other line's buffer (lead rule 3). Known issue: the RTL of this branch does not follow lead
+       rule 3, so records, counters and the lead differ from the model
    * - ``ab_fcs_single``
      - line B alone (``LINE_CTRL`` = 2) with errored frames, long messages, and load, add and
        increment rules on four instruments
@@ -599,7 +615,8 @@ Tests
    * - ``ab_error_burst``
      - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
      - no overflow and no loss (``no_loss``), the lead moving to line B while line A's copies end
-       errored
+       errored. Known issue: the RTL of this branch does not follow lead rule 3, so ``LINE_STATUS``
+       shows the lead on line A where the model has moved it to line B
    * - ``ab_channels``
      - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
        older than the window, copies inside the window sent again, and a sequence reset of one
@@ -612,9 +629,15 @@ Tests
        ``irq``, RW1C of each
    * - ``ab_idle_limit``
      - ``IDLE_LIMIT`` of 400 written while line A has been idle since reset, then a limit of 5,000,
-       1,000 quiet cycles on both lines and a limit of 300
-     - a limit written below the count sets ``DOWN`` within 2 edges. Known issue: ``DOWN_A`` stays
-       clear after the first write
+       1,000 quiet cycles on both lines and a limit of 300; then a limit of 0 with both lines down,
+       line B disabled and enabled again, and a limit of 100; then, after a clear of both
+       ``LINE_DOWN`` bits and under a limit of 200, first beats of line A exactly 200 edges apart
+       and a gap of 201 edges on line B
+     - a limit written below the count sets ``DOWN`` at edge v, a limit of 0 leaves ``DOWN`` set,
+       disabling a line clears its ``DOWN`` and enabling it restarts its count at v - 1, a first
+       beat at the edge the count reaches the limit takes the line down for one edge
+       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear). Known issue: ``DOWN_A`` stays clear after the
+       first write
    * - ``ab_overflow``
      - one line sends 80-beat datagrams back to back while the other line's own datagrams of
        another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in
@@ -649,9 +672,12 @@ Tests
      - frames placed at exact edges: a frame of line B that starts 0, 1 and 2 edges after the
        stream frees while an earlier frame of line B waits for its twin to leave, and a play of
        line A preempted by the leading line B 1, 2 and 3 edges after its errored last beat arrived
-       (and once at its verdict edge)
+       (and once at its verdict edge), and a play of line B whose twin line A accepted, preempted
+       by the leading line A at the edge of its errored last beat and one edge later
      - a first beat waits behind its line's waiting frame until that frame is dropped as already
-       received; a preempted play whose errored last beat has arrived is dropped the edge after
+       received; a preempted play whose errored last beat has arrived is dropped the edge after;
+       a twin preempted at its errored last beat is dropped as already received the edge after
+       and counted in ``LINE_DUPLICATE``. Known issue: that drop is not counted
    * - ``ab_rate``
      - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
        moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams
@@ -692,7 +718,9 @@ Targets
 
 ``make targets`` runs every target at its full size from ``dv/tests/targets.txt``, on the shipped
 build and outside CI. That list holds the tests of the table and ``random`` at seed 4, six runs in
-all, and the figures that each run measured are printed at the end.
+all, and the figures that each run measured are printed at the end. A run whose log lacks one of
+them fails, and for ``ab_rate`` the figures include the line of delayed frames and the longest
+wait.
 
 Coverage
 --------

@@ -77,6 +77,8 @@ class kw_merge_frame;
     verdict_edge = -1;
     end_merged = -1;
     drop_due = -1;
+    release_low = -1;
+    release_high = -1;
   endfunction
 
   function int unsigned beats();
@@ -101,9 +103,17 @@ class kw_merge_frame;
     return capture[sequence_beat < capture.size() ? sequence_beat : capture.size() - 1];
   endfunction
 
-  // Beats kept in the buffer
-  function int unsigned stored_beats(int unsigned limit);
-    return capture.size() > limit ? limit : capture.size();
+  // Beats of a dual-line frame written into the buffer: those captured before the release, at most
+  // limit. A beat captured at the release edge itself counts only in the late view.
+  function int unsigned written_beats(int unsigned limit, bit late);
+    int unsigned count;
+
+    count = 0;
+    foreach (capture[i]) begin
+      if (release_low >= 0 && (late ? capture[i] > release_high : capture[i] >= release_low)) break;
+      count++;
+    end
+    return count > limit ? limit : count;
   endfunction
 
   // Messages of this copy are processed: judged new, or a complete single-line pass
@@ -146,7 +156,8 @@ endclass
 
 // Cycle-level model of the merge of lines A and B.
 // Add every frame with add_frame() before the model reaches its first capture edge, and give
-// LINE_CTRL, IDLE_LIMIT, RESYNC and LONGEST_WAIT writes with the edge from which the arbiter acts on them. Then
+// LINE_CTRL, IDLE_LIMIT, RESYNC and LONGEST_WAIT writes with the edge from which the arbiter acts on them
+// (for LINE_CTRL, optionally also the edge v of the idle timers). Then
 // call run_until(at). Each frame then holds its verdict, the merged edge of each beat (wait_of)
 // and accepted(); beats[] lists the merged stream in order; counters, lost[], newest[], seeded,
 // lead, down, longest_wait and down_events[] give the status. Edges are capture edges at the ports.
@@ -167,6 +178,8 @@ class kw_merge;
   kw_merge_frame         pending               [2]   [$];
   longint                enable_edge           [$];
   bit            [ 1:0]  enable_value          [$];
+  longint                timer_edge            [$];
+  bit            [ 1:0]  timer_value           [$];
   longint                limit_edge            [$];
   int unsigned           limit_value           [$];
   longint                resync_edge           [$];
@@ -204,8 +217,13 @@ class kw_merge;
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
   kw_merge_outcome_e     note_outcome          [2];
+  int                    errored_channel       [2];
+  bit            [31:0]  errored_number        [2];
   bit                    lead_before;
   longint                idle_start            [2];
+  longint                idle_restart          [2];
+  bit            [ 1:0]  timed;
+  bit                    timer_separate;
   bit                    lead_next;
   bit                    claimed               [2];
   int                    claim_channel         [2];
@@ -247,8 +265,11 @@ class kw_merge;
       note_channel[l] = -1;
       note_number[l] = 0;
       note_outcome[l] = MERGE_OPEN;
+      errored_channel[l] = -1;
+      errored_number[l] = 0;
       claimed[l] = 0;
       idle_start[l] = at;
+      idle_restart[l] = -1;
       down_edge[l] = -1;
       down_events[l].delete();
       for (int k = 0; k < MERGE_COUNTERS; k++) counters[l][k] = 0;
@@ -264,15 +285,29 @@ class kw_merge;
     lead_before = 0;
     lead_moves = 0;
     down = 2'b00;
+    timed = 2'b01;
     longest_wait = 0;
     beats.delete();
     free_orders.delete();
   endfunction
 
   // Settings, from the edge at which the arbiter acts on them
-  function void set_enable(longint at, bit [1:0] value);
+  // LINE_CTRL: frames sample the enables from edge at. With timer_at, the edge v of the write, a line
+  // that the write enables restarts its idle count at v - 1 and one that it disables stops at v;
+  // without it, the idle timers follow the enables at edge at.
+  function void set_enable(longint at, bit [1:0] value, longint timer_at = -1);
     enable_edge.push_back(at);
     enable_value.push_back(value);
+    if (timer_at >= 0) begin
+      timer_separate = 1;
+      timer_edge.push_back(timer_at);
+      timer_value.push_back(value);
+    end
+  endfunction
+
+  // The idle counts of the enabled lines restart at the release of the internal reset
+  function void set_reset_release(longint at);
+    for (int l = 0; l < 2; l++) idle_start[l] = at;
   endfunction
 
   function void set_idle_limit(longint at, int unsigned value);
@@ -471,8 +506,27 @@ class kw_merge;
       if (kept) counting = 1;
       if (!counting) continue;
       frame_count++;
-      beat_count += frame.stored_beats(frame_beats);
+      beat_count += frame.written_beats(frame_beats, late);
     end
+  endfunction
+
+  // Lead rule 3 against a line at this edge: its latest errored copy, known at the last edge, has a
+  // twin on the other line whose sequence beat has been captured, which has not ended errored, and
+  // which its buffer still holds after this edge
+  function bit errored_twin_held(int unsigned line);
+    if (errored_channel[line] < 0) return 0;
+    foreach (ring[1-line][i]) begin
+      kw_merge_frame twin;
+
+      twin = ring[1-line][i];
+      if (!twin.dual || !twin.buffered || !twin.numbered()) continue;
+      if (twin.channel != errored_channel[line] || twin.number != errored_number[line]) continue;
+      if (twin.capture[twin.sequence_beat] > now - 1) continue;
+      if (twin.fcs_error && twin.beats() <= frame_beats && twin.last_edge() <= now - 1) continue;
+      if (twin.release_low >= 0 && twin.release_low <= now) continue;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function bit line_waits(int unsigned line);
@@ -500,18 +554,11 @@ class kw_merge;
     frame.dual = enable == 2'b11 || waiting.size() > 0 ||
         holder != null && (holder.dual || holder.line != l);
 
-    // Restart the idle timer
-    idle_start[l] = now;
-    down[l] = 0;
+    // Restart the idle count at the next edge, which also clears DOWN
+    idle_restart[l] = now + 1;
 
-    // A runt is never written
-    if (frame.beats() < 2) begin
-      candidate = 1;
-      return;
-    end
-    if (!frame.dual) begin
-      frame.buffered = 1;
-      ring[l].push_back(frame);
+    // A runt and a single-line frame are never written
+    if (frame.beats() < 2 || !frame.dual) begin
       candidate = 1;
       return;
     end
@@ -640,19 +687,32 @@ class kw_merge;
     end
   endfunction
 
-  // Idle timers: DOWN is set at the first edge that reaches the limit
+  // Idle timers: a first beat restarts the count at the next edge, and DOWN is set at the first
+  // edge at which a limit other than 0 is in effect and the count has reached it
   function void time_lines();
     for (int l = 0; l < 2; l++) begin
-      if (!enable[l]) begin
+      longint count;
+
+      if (!line_timed(l)) begin
         down[l] = 0;
         continue;
       end
-      if (idle_limit != 0 && !down[l] && now - idle_start[l] >= longint'(idle_limit)) begin
+      if (idle_restart[l] == now) begin
+        idle_start[l] = now;
+        down[l] = 0;
+      end
+      count = now - idle_start[l];
+      if (count > longint'(32'hFFFF_FFFF)) count = longint'(32'hFFFF_FFFF);
+      if (idle_limit != 0 && !down[l] && count >= longint'(idle_limit)) begin
         down[l] = 1;
         down_edge[l] = now;
         down_events[l].push_back(now);
       end
     end
+  endfunction
+
+  function bit line_timed(int unsigned line);
+    return timer_separate ? timed[line] : enable[line];
   endfunction
 
   // Settings that take effect at this edge
@@ -663,7 +723,7 @@ class kw_merge;
           foreach (seeded[c]) seeded[c] = 0;
         end
         for (int l = 0; l < 2; l++) begin
-          if (!enable[l] && enable_value[i][l]) idle_start[l] = now;
+          if (!timer_separate && !enable[l] && enable_value[i][l]) idle_start[l] = now;
 
           // Waiting frames of a disabled line are dropped without a count
           if (enable[l] && !enable_value[i][l]) begin
@@ -678,7 +738,21 @@ class kw_merge;
         enable = enable_value[i];
       end
     end
-    // A new limit keeps the count, so a limit below it sets DOWN at once
+    // Idle timers of a LINE_CTRL write: an enabled line restarts at v - 1, a disabled one stops at v
+    foreach (timer_edge[i]) begin
+      for (int l = 0; l < 2; l++) begin
+        if (timer_value[i][l] && !timed[l] && timer_edge[i] - 1 == now) begin
+          timed[l] = 1;
+          idle_start[l] = now;
+        end
+        if (!timer_value[i][l] && timed[l] && timer_edge[i] == now) begin
+          timed[l] = 0;
+          down[l] = 0;
+        end
+      end
+    end
+
+    // A new limit keeps the count, so a limit at or below it sets DOWN at once
     foreach (limit_edge[i]) if (limit_edge[i] == now) idle_limit = limit_value[i];
     foreach (resync_edge[i]) begin
       if (resync_edge[i] == now) begin
@@ -744,18 +818,12 @@ class kw_merge;
   function void step();
     kw_merge_frame starting[$];
     bit            claims  [2];
+    bit            against [2];
+    bit            errored_lead;
 
     apply_settings();
     lead_before = lead;
     lead = lead_next;
-
-    // Lead rule 2: both lines' latest sequence beats carry one number, errored on the leading line
-    // and good on the other, as known at the last edge
-    if (note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
-        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD) begin
-      lead_next = !lead;
-      lead_moves++;
-    end
 
     // Waiting frames dropped at this edge: number received, errored last beat
     drop_received();
@@ -766,6 +834,17 @@ class kw_merge;
       if (!frame.fcs_error || frame.last_edge() > now - play_delay) continue;
       drop_at(frame, frame.last_edge() + 2 > now ? frame.last_edge() + 2 : now);
       i--;
+    end
+
+    // Lead rules 2 and 3, as known at the last edge and with the releases up to this one: the lead
+    // leaves a line whose copy ended errored while the other line's copy of the number ended good,
+    // or whose latest errored copy has a twin held in the other line's buffer
+    for (int l = 0; l < 2; l++) against[l] = errored_twin_held(l);
+    errored_lead = note_channel[0] >= 0 && note_channel[0] == note_channel[1] && note_number[0] == note_number[1] &&
+        note_outcome[lead] == MERGE_ERRORED && note_outcome[!lead] == MERGE_GOOD;
+    if ((errored_lead || against[lead]) && !against[!lead]) begin
+      lead_next = !lead;
+      lead_moves++;
     end
 
     // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
@@ -816,6 +895,10 @@ class kw_merge;
         end
         if (frame.numbered() && i == int'(frame.beats()) - 1) begin
           note_outcome[l] = frame.fcs_error ? MERGE_ERRORED : MERGE_GOOD;
+          if (frame.fcs_error) begin
+            errored_channel[l] = frame.channel;
+            errored_number[l] = frame.number;
+          end
         end
         if (!frame.numbered() && frame.unnumbered_edge() == now && frame.state == MERGE_WAITING) begin
           drop_at(frame, now + 1);
@@ -830,7 +913,8 @@ class kw_merge;
 
     // Lead: claims of the last edge, against the other line's notes up to this edge
     for (int l = 0; l < 2; l++) begin
-      claims[l] = claimed[l] && !(note_channel[1-l] == claim_channel[l] && note_number[1-l] == claim_number[l]);
+      claims[l] = claimed[l] && !(note_channel[1-l] == claim_channel[l] && note_number[1-l] == claim_number[l]) &&
+          !against[l];
     end
     if (claims[0] != claims[1]) begin
       if (lead_next != claims[1]) lead_moves++;

@@ -235,8 +235,9 @@ module kw_arbiter_line
   stored_beat_t                  read_beat;
 
   // Pick the oldest waiting frame that can still be played, in ring order from the head. A frame
-  // that is errored, already received, without a channel or of a disabled line is dropped at the
-  // next edge at the latest, so it is passed over.
+  // that is errored, already received, without a channel, past the longest size or of a disabled
+  // line is released at the next edge at the latest, so it is passed over. Its entry can be
+  // allocated again after that edge, so a play started from it would read another frame.
   logic                          wait_valid;
   logic         [EntryWidth-1:0] wait_entry;
 
@@ -249,6 +250,7 @@ module kw_arbiter_line
       if (enable_i && held_q[entry] && !stream_q[entry] && !errored_q[entry] &&
           !(port_error && end_entry_q == entry) &&
           !received_drop_i[entry] &&
+          !(overlong && port_entry_q == entry) &&
           !(port_entry_valid_q && port_entry_q == entry && (port_no_number || port_no_channel)))
       begin
         wait_valid = 1'b1;
@@ -660,6 +662,12 @@ module kw_arbiter_line
   endproperty
   a_start_when_waiting :
   assert property (p_start_when_waiting);
+
+  property p_start_kept;
+    @(posedge clk) disable iff (!rst_n) play_start_i |-> !release_entry[wait_entry];
+  endproperty
+  a_start_kept :
+  assert property (p_start_kept);
 
   property p_playable_waits;
     @(posedge clk) disable iff (!rst_n) wait_valid |-> waiting_o;

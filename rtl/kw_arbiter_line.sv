@@ -558,11 +558,22 @@ module kw_arbiter_line
   // Room for one more frame of the longest size, as the ring stands now
   fill_t head_start;
   fill_t used_beats;
+  fill_t room_beats;
   ring_t used_frames;
+  logic  room_next;
 
-  assign head_start  = head_q == tail_q ? write_pointer_q : start_q[head_q[EntryWidth-1:0]];
-  assign used_beats  = write_pointer_q - head_start;
+  assign head_start = head_q == tail_q ? write_pointer_q : start_q[head_q[EntryWidth-1:0]];
+  assign used_beats = write_pointer_q - head_start;
+  assign room_beats = fill_t'(Depth) - used_beats;
   assign used_frames = tail_q - head_q;
+
+  // Count the beat written and the frame allocated in this cycle too, because the room is read by
+  // the first beat of the next cycle. Without them a first beat right after the last written beat
+  // of another frame could overrun the oldest held frame by one beat. Both only steer the final
+  // select, so the compares stay on registered state.
+  assign room_next = (write ? room_beats > fill_t'(FrameBeats) :
+                              room_beats >= fill_t'(FrameBeats)) &&
+      (allocate ? used_frames < ring_t'(Frames - 1) : used_frames < ring_t'(Frames));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,8 +585,7 @@ module kw_arbiter_line
       head_q <= head_next;
       tail_q <= tail_next;
       write_pointer_q <= write_pointer_next;
-      space_ok_o <= fill_t'(Depth) - used_beats >= fill_t'(FrameBeats) &&
-          used_frames < ring_t'(Frames);
+      space_ok_o <= room_next;
     end
   end
 
@@ -638,10 +648,18 @@ module kw_arbiter_line
   assert property (p_ring_bounded);
 
   property p_allocate_with_room;
-    @(posedge clk) disable iff (!rst_n) allocate |-> !held_q[tail_entry];
+    @(posedge clk) disable iff (!rst_n) allocate |->
+        !held_q[tail_entry] && used_frames < ring_t'(Frames) && room_beats >= fill_t'(FrameBeats);
   endproperty
   a_allocate_with_room :
   assert property (p_allocate_with_room);
+
+  // A write never lands on a beat of the oldest held frame
+  property p_write_outside_held;
+    @(posedge clk) disable iff (!rst_n) write && head_q != tail_q |-> used_beats < fill_t'(Depth);
+  endproperty
+  a_write_outside_held :
+  assert property (p_write_outside_held);
 
   property p_write_inside_frame;
     @(posedge clk) disable iff (!rst_n) write |-> written_q[port_entry] < index_t'(FrameBeats) ||

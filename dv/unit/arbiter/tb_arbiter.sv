@@ -76,6 +76,7 @@ module tb_arbiter;
   localparam int CaseRandom = 15;
   localparam int CaseSingle = 16;
   localparam int CaseLimitWrite = 17;
+  localparam int CaseRoomEdge = 18;
 
   // One entry of the run list
   typedef struct {
@@ -711,6 +712,7 @@ module tb_arbiter;
     add_entry("first cycle after reset", 2'b11, 0, CaseFirstCycle);
     add_entry("reset in mid-traffic", 2'b11, 0, CaseRandom, 1);
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
+    add_entry("first beat right after a written last beat", 2'b11, 0, CaseRoomEdge);
 
     // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
     if ($test$plusargs("random_only")) entries.delete();

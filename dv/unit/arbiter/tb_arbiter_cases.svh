@@ -509,6 +509,29 @@ class tb_case;
         end
       end
 
+      // Two B frames of 80 and 81 beats wait behind a 96-beat A frame, and a third B frame starts
+      // at the edge after the second one's last beat, which leaves it 95 free beats
+      CaseRoomEdge: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(11, number, 96);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        datagram = new_datagram(11, number + 1, 80);
+        line_edges(reset_edge + 11, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        datagram = new_datagram(11, number + 2, 81);
+        line_edges(line_end(1) + 1, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        datagram = new_datagram(11, number + 3, 96);
+        line_edges(line_end(1) + 1, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        for (int i = 4; i < 10; i++) begin
+          place_pair(new_datagram(11, number + i, short_beats()), 2, 1, 1, 0, 0, 16);
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -614,6 +637,7 @@ class tb_case;
       CaseLineDown: reached = model.down_events[1].size() >= 2 && model.down_events[0].size() >= 1;
       CaseLimitWrite: reached = model.down_events[0].size() == 2 && model.down_events[1].size() == 2;
       CaseOverflow: reached = b[MERGE_OVERFLOWS] > 0;
+      CaseRoomEdge: reached = b[MERGE_OVERFLOWS] == 1 && b[MERGE_DELAYED] == 2;
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
       default: reached = 1;
     endcase

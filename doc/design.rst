@@ -684,8 +684,18 @@ A frame under the single-line rules is not written and takes no space. The buffe
 entries in flops holds each frame's first address, beat count, timestamp, sampled framing,
 number, channel and status. The buffer is a ring and gives space back in arrival order only. A
 frame is admitted at its first beat only if 96 beats and a queue entry are free, so a frame of up
-to 1,536 bytes always fits. The admission test reads the ring as it was registered at the previous
-edge.
+to 1,536 bytes always fits. The admission test is a flag registered at the previous edge from the
+ring as it stood then, with the beat written and the queue entry taken in that cycle counted in.
+Without them, a first beat that follows another frame's last beat at the next edge would see one
+beat too many free, and the 96th beat of a long frame could overwrite the first beat of the oldest
+held frame. The write and the allocation only select between two compares made on registered
+state, so they add one multiplexer in front of the flag. Assertions check that an admitted frame
+finds the room and that no write lands on a beat of the oldest held frame.
+
+A waiting frame that is released at the next edge is passed over when a play is chosen: a frame
+that is known to be errored, already received or without a channel, one of a disabled line, and
+one whose 97th beat arrives in the cycle. A play started from it would read its entry after the
+entry was given back, and a later frame could then be written into the beats that the play reads.
 
 A frame that passes through is never read from the buffer, so its space is released at its verdict.
 A played frame is released at the edge after its last merged beat, because its beats are read from

@@ -752,17 +752,20 @@ released at these edges:
 
 A preempted frame is not released. The ring gives space back in arrival order only, so the used
 part of a buffer runs from the first beat of the oldest frame that is still held to the latest beat
-written, and it includes any released frame in between. At its first beat a frame needs 96 free
-beats (1,536 bytes) and a free frame place. If it finds fewer, it is dropped whole and counted in
+written, and it includes any released frame in between. For a first beat captured at edge f, the
+latest beat written is the latest beat of its line that was captured before f and written, so a
+last beat captured at f - 1 is already counted. At its first beat a frame needs 96 free beats
+(1,536 bytes) and a free frame place. If it finds fewer, it is dropped whole and counted in
 ``LINE_OVERFLOW`` of its line, and it neither passes through nor waits. A first beat captured two
 edges or more after a release sees the space of the released frame free, and one captured at the
 release edge or before does not. In between the order is free.
 
 A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture of its 97th
-beat, once, and nothing more of it is written. If it waits then, it is dropped. If it passes
-through or is played, it leaves the merged stream after its 96th merged beat. When it was judged
-new, that beat ends it with the FCS-error flag, so its mark is cleared, its state updates are
-discarded, and its records due after that beat are suppressed or retracted as for any errored
+beat, once, and nothing more of it is written. If it waits then, it is dropped and never played,
+and a play at that edge is chosen among the other candidates of rule 1 of `Merged stream`_. If it
+passes through or is played, it leaves the merged stream after its 96th merged beat. When it was
+judged new, that beat ends it with the FCS-error flag, so its mark is cleared, its state updates
+are discarded, and its records due after that beat are suppressed or retracted as for any errored
 frame. A single-line frame is not limited.
 
 The buffers are sized for identical lines at the 25 Gb/s line rate, whatever their skew, loss or

@@ -637,7 +637,9 @@ window update are registered at the verdict edge. ``beat_t.verdict`` of the merg
 line's filter verdict with the window verdict folded in, so ``kw_msgsplit`` sees a duplicate or
 stale datagram as a rejected one. When the number ends in the payload's first beat, the sequence
 beat already carries the verdict, and otherwise the beat after it does, which is in time for the
-first message.
+first message. The early verdict comes from compares registered in the cycle before, and the
+merged beat takes a duplicate or stale verdict from those registers through a separate net, so
+that its timing path does not run from the beat at the port through the compares.
 
 The 16 windows are flops: a seeded bit, a 32-bit newest number and 64 marks each. The marks form a
 circular bitmap indexed by the number modulo 64. A new number clears the marks it passes over, and

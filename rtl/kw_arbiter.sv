@@ -256,6 +256,7 @@ module kw_arbiter
   logic                   verdict_new;
   logic                   verdict_duplicate;
   logic                   verdict_stale;
+  logic                   verdict_early_bad;
 
   assign judge = continuing && merged_valid && !holder_single_q &&
       (holder_play_q ? play_sequence[holder_line_q] && play_beat[holder_line_q].verdict :
@@ -298,6 +299,7 @@ module kw_arbiter
       .verdict_new_o      (verdict_new),
       .verdict_duplicate_o(verdict_duplicate),
       .verdict_stale_o    (verdict_stale),
+      .verdict_early_bad_o(verdict_early_bad),
       .clear_i            (clear),
       .clear_channel_i    (judged_channel_q),
       .clear_number_i     (judged_number_q),
@@ -534,8 +536,7 @@ module kw_arbiter
   logic line_verdict;
 
   assign verdict_later_beat = merged_valid && !merged_beat.first;
-  assign verdict_ok = verdict_later_beat ? frame_ok_q && !(judge && judge_early && judged_bad) :
-      frame_ok_q;
+  assign verdict_ok = verdict_later_beat ? frame_ok_q && !verdict_early_bad : frame_ok_q;
   assign line_verdict = verdict_later_beat ? merged_beat.verdict :
       (source_play_q ? play_beat[source_line_q].verdict : line_beat[source_line_q].verdict);
 

@@ -21,6 +21,7 @@ module kw_arbiter_window
     output logic                    verdict_new_o,
     output logic                    verdict_duplicate_o,
     output logic                    verdict_stale_o,
+    output logic                    verdict_early_bad_o,
 
     // Mark of an accepted copy that ended with an FCS error
     input logic                    clear_i,
@@ -114,6 +115,12 @@ module kw_arbiter_window
   assign verdict_new_o = judge_i && (!seeded || selected_new);
   assign verdict_duplicate_o = judge_i && seeded && selected_duplicate;
   assign verdict_stale_o = judge_i && seeded && !selected_new && !selected_duplicate;
+
+  // Duplicate or stale verdict of a number completed a beat early, for the verdict of the merged
+  // beat in this cycle. Take it from the registered candidates alone, because through the select
+  // above the timing analysis would follow the number of this cycle's beat into the compares.
+  assign verdict_early_bad_o = judge_i && judge_early_i && seeded &&
+      !candidate_new_q[judge_channel_i];
 
   // Register the verdict at its edge
   logic                         verdict_q;
@@ -294,6 +301,13 @@ module kw_arbiter_window
   endproperty
   a_one_verdict_kind :
   assert property (p_one_verdict_kind);
+
+  property p_early_bad_agrees;
+    @(posedge clk) disable iff (!rst_n)
+      verdict_early_bad_o == (judge_early_i && (verdict_duplicate_o || verdict_stale_o));
+  endproperty
+  a_early_bad_agrees :
+  assert property (p_early_bad_agrees);
 
   property p_check_one_kind;
     @(posedge clk) disable iff (!rst_n) (check_duplicate_o & check_stale_o) == '0;

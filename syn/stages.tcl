@@ -17,13 +17,15 @@
 # named by instance, except the output registers of kw_extract, which take the names of the kw_top
 # nets that they drive, and its ingress rows name line A's instance, which line B's mirrors. A
 # pattern may list alternatives separated by |, for a register whose name differs between builds,
-# and matches the endpoints of all of them.
+# and matches the endpoints of all of them. kw_arbiter loads the read side of its line buffers at
+# E0, which presents a played beat at its merged edge, and the merge state and the buffer write of
+# a captured beat at E1.
 
 # Edges at which each unit has stage registers or ports, one row per unit. Every one of them must
 # have a group in the map below and a figure in the unit's table.
 set kw_stage_edges {
   kw_ingress {E0 E1}
-  kw_arbiter {}
+  kw_arbiter {E0 E1}
   kw_msgsplit {E1}
   kw_extract {E1 E2 E3 E4}
   kw_instcam {E3 E4}
@@ -52,6 +54,11 @@ set kw_stage_map [subst -nocommands -nobackslashes {
   E1 kw_ingress {frame_o* index_q* vlan_q* header_ok_q* ihl_known_q* port_offset_q* checksum_q*
                  address_high_q* group_match_q* filter_pass_q* length_known_q* payload_end_q*
                  live_q* tag_q* start_q* payload_ends_q* end_count_q*} {beat_o*}
+  E0 kw_arbiter {g_line*.u_line.out_valid_q* g_line*.u_line.out_index_q*
+                 g_line*.u_line.u_buffer.*/raddr_in* g_line*.u_line.u_buffer.*/ren_in} {}
+  E1 kw_arbiter {holder_q* holder_line_q* holder_play_q* source_line_q* source_play_q* tag_q*
+                 g_line*.u_line.u_buffer.*/wdata_in* g_line*.u_line.u_buffer.*/waddr_in*
+                 g_line*.u_line.u_buffer.*/wen_in} {beat_o* gcfg_o*}
   E1 kw_msgsplit {*} {split_o*}
   E1 kw_extract {*entry* u_table.*held_*} {}
   E2 kw_extract {slot_o* key_o*|key_q* select_o* gather_q* count_o*} {}
@@ -97,6 +104,7 @@ set kw_stage_map [subst -nocommands -nobackslashes {
 # ports.
 set kw_crossing_map {
   ingress_to_msgsplit kw_ingress to {beat_end_o*}
+  ingress_to_msgsplit kw_arbiter to {beat_end_o*}
   ingress_to_msgsplit kw_msgsplit from {beat_end_i*}
   cam_to_state_ram kw_instcam to {ram_read_o*}
   cam_to_state_ram kw_state from {ram_read_i*}

@@ -24,6 +24,8 @@ stimulus classes of ``dv/tb/kw_tb_rand.svh``, and one module, ``tb_top``.
      - draws a model that passes the ARM checks: the bias, the leaf range, the share of right
        default directions and the share of node ranks inside the feature's run, then the parts
        below. It writes the model into a ``kw_image`` and checks the pool rule on the result.
+       With the feed option ``edge_word`` it also draws the edge rules, feature and root of
+       ``fcs_state_cam``, and keeps every other feature off the descriptors of the edge types
    * - ``kw_feature_draw``
      - one feature: enable, descriptor among those a type enables, state word, shift, offset, and
        its run in the pool (length, unused stretch before it, sorted thresholds), placed in a
@@ -380,10 +382,18 @@ Tests
        frame: at w = k + 8 of a second short message, which must read the pending update, or at
        b = k - 8 of a short message after a 400-byte message of another instrument, which must read
        the words without it (zero after ``CLEAR_STATE``). Each side has three commits with
-       ``CLEAR_STATE`` and three without. The state check of ``fcs_state`` closes the test, which
-       fails unless a commit after a message's last beat discarded its update, every placed commit
-       landed on its edge, each later message read on its side in the model, and on each side some
-       later message's record would change on the other side
+       ``CLEAR_STATE`` and three without. These two short messages have types of their own (feed
+       options ``edge_writer`` and ``edge_reader``). The first one's update increments the edge
+       word (``edge_word``) and keeps the others, and every other type keeps that word, so it is
+       zero except in a held update of a first message. The later message carries ``edge_value`` in
+       its edge field (``edge_desc``), and its only feature is that field minus the edge word, with
+       one threshold at ``edge_value``. The root of tree 0 tests it at rank 0, no other node tests
+       it, and every leaf left of that root is below every leaf right of it, so the later message's
+       score changes with the side of the commit at every build. The state check of ``fcs_state``
+       closes the test, which fails unless a commit after a message's last beat discarded its
+       update, every placed commit landed on its edge, each later message read on its side in the
+       model, and on each side some later message's record would change on the other side. The
+       fixed rules of the two edge types do not count for the add and increment rules
      - held update dropped for a commit before its frame's last beat, with and without a later
        message of the frame reading it, and a later message's lookup on each edge of the commit
    * - ``accept_boundary``

@@ -1556,7 +1556,8 @@ def state_feed(rng, n_insts=3):
 def state_message(prof, index, kind="decision", length=None):
     """A message of instrument index with small field values, so that state words stay in range."""
     rng = prof.rng
-    t = rng.choice(sorted(prof.feed.types))
+    edge = {prof.feed.options.get("edge_writer"), prof.feed.options.get("edge_reader")}
+    t = rng.choice([t for t in sorted(prof.feed.types) if t not in edge])
     lay = prof.feed.types[t]
     if kind == "flagged":
         t = 9
@@ -1625,8 +1626,37 @@ def gen_fcs_state(rng):
     return feed, stim
 
 
+EDGE_WRITER = 12
+EDGE_READER = 13
+EDGE_WORD = 7
+EDGE_DESC = 7
+
+
+def edge_feed(feed):
+    """Add the two types of the edge frames, which share a layout on descriptors of their own."""
+    descs = {6: Desc(4, 2), EDGE_DESC: Desc(8, 2, 1, 1), 8: Desc(12, 4)}
+    feed.types[EDGE_WRITER] = Layout(0x43, 6, 8, dict(descs))
+    feed.types[EDGE_READER] = Layout(0x54, 6, 8, dict(descs))
+    feed.options["edge_writer"] = EDGE_WRITER
+    feed.options["edge_reader"] = EDGE_READER
+    feed.options["edge_word"] = EDGE_WORD
+    feed.options["edge_desc"] = EDGE_DESC
+
+
+def edge_message(prof, index, t, value):
+    """A message of an edge type whose edge field carries value."""
+    rng = prof.rng
+    lay = prof.feed.types[t]
+    length = rng.choice([MIN_MSG, 28, rng.randrange(16, 48)])
+    values = {d: rng.randrange(-2000, 2000) & ((1 << (8 * ds.length)) - 1) for d, ds in lay.descs.items()}
+    values[EDGE_DESC] = value
+    prof.stim.messages += 1
+    return build_message(rng, prof.feed, prof.framing, lay, length, prof.feed.insts[index], values=values)
+
+
 def gen_fcs_state_cam(rng):
     feed = state_feed(rng)
+    edge_feed(feed)
     stim = Stimulus(rng, feed)
     prof = Profile(rng, feed, stim)
     insts = sorted(feed.insts)
@@ -1662,16 +1692,22 @@ def gen_fcs_state_cam(rng):
 
     # A later message of a in the frame looks up just before the commit that discards the first
     # message's update (w = k + 8), or, past a 400-byte message of b, just after it (b = k - 8). The
-    # testbench places each commit on its edge.
+    # testbench places each commit on its edge. The first message is of the edge writer type, whose
+    # update increments the edge word, and the later one of the edge reader type, whose edge field
+    # holds the threshold of the edge feature, so the lookup's side decides the feature's bin.
+    value = rng.randrange(1, 2000)
+    feed.options["edge_value"] = value
     for n in range(12):
         a = insts[n % len(insts)]
         b = insts[(n + 1) % len(insts)]
         after = n % 2
         clear = (n // 2) % 2
+        writer = edge_message(prof, a, EDGE_WRITER, rng.randrange(1, 2000))
+        reader = edge_message(prof, a, EDGE_READER, value)
         if after:
-            msgs = [state_message(prof, a), state_message(prof, b, length=400), state_message(prof, a)]
+            msgs = [writer, state_message(prof, b, length=400), reader]
         else:
-            msgs = [state_message(prof, a), state_message(prof, a), state_message(prof, b, length=640)]
+            msgs = [writer, reader, state_message(prof, b, length=640)]
         edge = "cam_edge %d %s %d 0x%016x 1 %d" % (2 if after else 1, "after" if after else "before", a,
                                                   feed.insts[a], clear)
         prof.frame(prof.datagram(msgs), gap=8, actions=[edge], dport=ACCEPT_PORT, dst=ACCEPT_GROUP)

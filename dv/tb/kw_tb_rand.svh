@@ -353,6 +353,10 @@
     bit pinned_bias;
     int unsigned run_len[Features];
 
+    // Edge feature of fcs_state_cam
+    bit edge_mode;
+    int unsigned edge_feature;
+
     rand int bias;
     rand int unsigned right_pct;
     rand int unsigned in_run_pct;
@@ -380,6 +384,7 @@
       this.rng = rng;
       saturate = feed.option("saturate", 0) != 0;
       missing = feed.option("missing", 0) != 0;
+      edge_mode = feed.option("edge_word", -1) >= 0;
     endfunction
 
     // Draw every part and write it into img
@@ -411,6 +416,7 @@
         rules.srandom(rng.seed());
         rand_check(rules.randomize(), "kw_type_rules");
         restrict_rules(rules);
+        if (edge_mode) edge_rules(t, rules);
         for (int w = 0; w < StateWords; w++)
           img.set(ImageTypeStride * t + ImageTypeUpdateBase + w, {13'd0, rules.op[w], 12'd0, rules.desc[w]});
       end
@@ -430,6 +436,15 @@
       end
     endfunction
 
+    // Keep the edge word in every type but the edge writer, which increments it and keeps the
+    // other words, so that the word is zero outside a frame whose writer update is held
+    function void edge_rules(int unsigned t, kw_type_rules rules);
+      int unsigned word = feed.option("edge_word");
+      bit writer = t == feed.option("edge_writer", -1);
+      if (writer || t == feed.option("edge_reader", -1)) foreach (rules.op[w]) rules.op[w] = 3'd0;
+      rules.op[word] = writer ? 3'd4 : 3'd0;
+    endfunction
+
     // Features on descriptors that some type enables, or on fixed pairs, with their runs placed in
     // a shuffled feature order
     function void draw_features(kw_image img);
@@ -439,6 +454,7 @@
       bit spread = feed.option("spread_pool", 0) != 0;
       bit pairs_only = pairs != 0 && feed.option("pool_pairs_only", 0) != 0;
       bit [15:0] usable = 0;
+      bit [15:0] reserved = 0;
       int unsigned pair_of[Features];
       bit pair_en[Features];
       int unsigned order[Features];
@@ -446,6 +462,16 @@
       int unsigned k = 0;
       for (int d = 0; d < Descs; d++)
         for (int t = 0; t < Types; t++) if (mask[d] && feed.layouts[t].used && feed.layouts[t].desc_en[d]) usable[d] = 1;
+
+      // Leave the descriptors of the edge types to the edge feature, so that it is the only feature
+      // of an edge message
+      if (edge_mode) begin
+        kw_layout writer = feed.layouts[feed.option("edge_writer")];
+        kw_layout reader = feed.layouts[feed.option("edge_reader")];
+        for (int d = 0; d < Descs; d++) reserved[d] = writer.desc_en[d] || reader.desc_en[d];
+        usable &= ~reserved;
+        edge_feature = rng.below(Features);
+      end
       for (int b = 0; b < Descs; b++) begin
         if (!pairs[b]) continue;
         for (int f = per_desc * k; f < per_desc * (k + 1) && f < Features; f++) begin
@@ -477,7 +503,7 @@
         end
         fd.rng = rng;
         fd.usable = usable;
-        fd.any_allowed = mask == 16'hFFFF;
+        fd.any_allowed = mask == 16'hFFFF && !edge_mode;
         fd.en_pct = missing ? 60 : 92;
         fd.state_pct = feed.option("state_features", 25);
         fd.saturate = saturate;
@@ -487,7 +513,8 @@
         fd.room = Cfg.comparators - cursor > later ? Cfg.comparators - cursor - later : 0;
         if (pairs_only && !pair_en[f]) fd.room = 0;
         fd.longest = Cfg.thresholds;
-        fd.draw();
+        if (edge_mode && f == edge_feature) edge_draw(fd);
+        else fd.draw();
         img.set(ImageFeatureBase + 2 * f, {fd.en, fd.use_state, 3'd0, fd.word, 4'd0, fd.desc, 12'd0, fd.shift});
         img.set(ImageFeatureBase + 2 * f + 1, 32'(fd.offset));
         cursor += fd.skip;
@@ -498,13 +525,40 @@
       end
     endfunction
 
+    // Edge feature with a single threshold at the edge value, so that the reader's field falls in
+    // bin 1 with the edge word at zero and in bin 0 with it at one
+    function void edge_draw(kw_feature_draw fd);
+      if (fd.room == 0) $fatal(1, "kw_ensemble: no comparator left for the edge feature");
+      fd.en = 1;
+      fd.use_state = 1;
+      fd.word = 3'(feed.option("edge_word"));
+      fd.desc = 4'(feed.option("edge_desc"));
+      fd.shift = 0;
+      fd.offset = 0;
+      fd.len = 1;
+      fd.skip = 0;
+      fd.thresholds.delete();
+      fd.thresholds.push_back(feed.option("edge_value"));
+    endfunction
+
     function void draw_trees(kw_image img);
       bit [Features-1:0] node_mask = Features'(feed.option("node_features", -1));
       int unsigned presence_pct = feed.option("presence_nodes", 0);
+      if (edge_mode) node_mask[edge_feature] = 1'b0;
       for (int t = 0; t < Cfg.trees; t++) begin
         kw_tree_draw tree = new();
         tree.fill(rng, run_len, right_pct, in_run_pct, -int'(leaf_limit) - int'(saturate), int'(leaf_limit),
                   node_mask, presence_pct);
+
+        // Put the root of tree 0 on the edge feature at rank 0, with every leaf on its left below
+        // every leaf on its right. An edge message has no other feature, so its two bins give
+        // different scores.
+        if (edge_mode && t == 0) begin
+          tree.node_feature[0] = 5'(edge_feature);
+          tree.node_rank[0] = 5'd0;
+          for (int l = 0; l < Leaves; l++)
+            tree.leaf[l] = l < Leaves / 2 ? rng.range(-int'(leaf_limit), -1) : rng.range(0, int'(leaf_limit));
+        end
         for (int n = 0; n < TreeNodes; n++)
           img.set(ImageNodeBase + ImageNodeStride * t + n,
                   {15'd0, tree.node_right[n], 3'd0, tree.node_rank[n], 3'd0, tree.node_feature[n]});

@@ -52,14 +52,17 @@
       board.error("no CAM commit discarded an update after its message had ended");
   endtask
 
-  // Update ops of the types in use in the first model, which must include add and increment
+  // Update ops of the types in use in the first model, which must include add and increment. The
+  // fixed rules of the edge types do not count.
   task automatic check_update_ops(string label);
     kw_ctx_cfg c;
     int unsigned uses[8] = '{default: 0};
     if (model.swaps.size() == 0) return;
     c = model.swaps[0].image.decode();
-    for (int t = 0; t < Types; t++)
-      if (feed.layouts[t].used) for (int w = 0; w < StateWords; w++) uses[c.upd_op[t][w]]++;
+    for (int t = 0; t < Types; t++) begin
+      if (!feed.layouts[t].used || t == feed.option("edge_writer", -1) || t == feed.option("edge_reader", -1)) continue;
+      for (int w = 0; w < StateWords; w++) uses[c.upd_op[t][w]]++;
+    end
     $display("[tb] %s: update rules: %0d load, %0d add, %0d subtract, %0d increment, %0d clear", label, uses[1], uses[2],
              uses[3], uses[4], uses[5]);
     if (uses[2] == 0 || uses[4] == 0) board.error("the model has no add or no increment rule");

@@ -41,9 +41,9 @@ The figures come from ``make synth-unit UNIT=<unit>`` (lines ``synth: worst setu
 ``synth: <n> flops``), one unit at a time with ``NUM_CORES=2`` on a machine shared with layouts and
 simulations. Each row names the RTL commit that it synthesized. Synthesis is timed for setup only,
 so the hold uncertainty of ``syn/kw.sdc`` does not enter these figures. The ``kw_ingress`` row
-predates the load of ``frame_o``, which now includes ``kw_state`` (11.6 fF instead of 3.6 fF), the
-``kw_ctx`` row predates its RTL of eb9bcf6, and the ``kw_state`` row predates the head pointer
-copies of 8a632a9. ``make synth-unit UNIT=kw_front`` was not run on RTL 674f59d or later.
+predates the load of ``frame_o``, which now includes ``kw_state`` (11.6 fF instead of 3.6 fF), and
+the ``kw_ctx`` row predates its RTL of eb9bcf6. ``make synth-unit UNIT=kw_front`` was not run on RTL
+674f59d or later.
 
 .. list-table:: ``make synth-unit UNIT=<unit>`` at the shipped size
    :header-rows: 1
@@ -84,12 +84,12 @@ copies of 8a632a9. ``make synth-unit UNIT=kw_front`` was not run on RTL 674f59d 
      - -127.2
      - the ``ram_read_o`` side of the CAM to state RAM crossing, see below
    * - ``kw_state``
-     - eb9bcf6
-     - 88,444
-     - 12,859
-     - 17,223
+     - 8a632a9
+     - 88,132
+     - 12,887
+     - 17,208
      - +181.5
-     - 20 RAM tiles and the 16-entry pending-write buffer, one head pointer
+     - 20 RAM tiles and the 16-entry pending-write buffer with 8 head pointer copies
    * - ``kw_feature``
      - 674f59d
      - 167,542
@@ -150,7 +150,7 @@ Stage edges
 
 The table gives, for each stage edge, the worst setup slack of the paths that end there, from the
 same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units). The ``kw_state``
-figures are of RTL eb9bcf6, before the head pointer copies, and the others of RTL 674f59d.
+figures are of RTL 8a632a9, with the head pointer copies, and the others of RTL 674f59d.
 
 .. list-table:: Worst setup slack per stage edge
    :header-rows: 1
@@ -174,19 +174,19 @@ figures are of RTL eb9bcf6, before the head pointer copies, and the others of RT
        see above)
    * - E4
      - +1,325.0
-     - ``kw_feature``, field minus offset (``kw_state`` +1,324.9 with the forwarding from the
+     - ``kw_feature``, field minus offset (``kw_state`` +1,328.6 with the forwarding from the
        pending-write buffer)
    * - E5
      - +890.7
      - ``kw_feature``, feature values. The ``kw_binner`` comparator lane selects have +1,606.0
    * - E6
      - +561.3
-     - ``kw_binner``, the per-tree copies of the bins (``kw_state`` pending-write buffer +1,806.9)
+     - ``kw_binner``, the per-tree copies of the bins (``kw_state`` pending-write buffer +1,816.1)
    * - E7
      - +503.3
      - ``kw_node`` side of the node to tree crossing (``dirs_t``, 1,780 ps). The ``kw_tree`` side
        (1,000 ps, through the leaf select to the leaf registers) has +522.5, the node banks
-       +1,487.7 and the ``kw_state`` RAM write row +1,412.7
+       +1,487.7 and the ``kw_state`` RAM write row +1,453.5
    * - E8
      - +1,799.8
      - ``kw_tree``, carry-save sum with the action thresholds
@@ -214,7 +214,9 @@ The pending-write buffer of ``kw_state`` keeps one copy of its head pointer per 
 (``head_copy_q`` in ``kw_state_pending``, 8 at the shipped size). Each copy is the select of the
 16-to-1 multiplexer that picks one 64-bit word of the row written into the state RAM, so no single
 register drives the select of the whole 512-bit row. On RTL eb9bcf6 the single ``head_q`` drove
-8,391 loads in ``make synth-unit UNIT=kw_state``. Every copy loads the same next head as
+8,391 loads in ``make synth-unit UNIT=kw_state``, and on RTL 8a632a9 each copy drives 1,025 to
+1,184. The largest fan-out of the unit is now 1,793 loads, on the port ``slot_i``. Every copy loads
+the same next head as
 ``head_q``, and the assertion ``a_head_copies_agree`` checks that each one equals ``head_q``. The
 RAM write timing at the ports of ``kw_state`` is unchanged.
 
@@ -236,8 +238,10 @@ build than its signal does at the layout build, all of them in ``<BUILD_DIR>/syn
 fails on a unit without figures at either build and on any such driver.
 
 The table comes from ``make fanout`` on RTL 674f59d, after ``make synth-unit`` of every unit. The
-``kw_state`` row predates the pending-write buffer and its head pointer copies, and the ``kw_ctx``
-row predates the state retirement count of eb9bcf6. The target fails, because 26,361 drivers at
+largest fan-out of ``kw_state`` at the shipped build is the same on RTL 8a632a9 (1,793 loads on
+``slot_i`` in ``make synth-unit UNIT=kw_state``), but its layout build was not synthesized again, so
+the rest of its row predates the pending-write buffer. The ``kw_ctx`` row predates the state
+retirement count of eb9bcf6. The target fails, because 26,361 drivers at
 the shipped build drive more loads than their signal does at the layout build.
 
 .. list-table:: ``make fanout``
@@ -499,9 +503,10 @@ The figures come from ``make pnr UNIT=<unit> NUM_CORES=<n>`` (lines ``pnr: <unit
 simulation builds. Slack is the worst slack with the total negative slack in brackets, in ps.
 Cells include the buffers that the flow inserts, and area is that of cells and RAM tiles. Each row
 names the RTL commit that it laid out and the hold clock uncertainty of ``syn/kw.sdc`` that it was
-signed off with. Every row below is of RTL 674f59d with the 50 ps hold uncertainty of the earlier
-``syn/kw.sdc``. The RTL of ``kw_ctx`` has changed since its row, and ``kw_state`` has no finished
-layout on RTL 674f59d (see `Layouts that miss`_).
+signed off with. The rows at 50 ps are of RTL 674f59d and the earlier ``syn/kw.sdc``, which applied
+the setup uncertainty to hold as well, and the RTL of those units has not changed since. The rows at
+25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9. ``kw_state``
+and ``kw_extract`` have no finished layout at 25 ps (see `Layouts that miss`_).
 
 .. list-table:: ``make pnr UNIT=<unit>``
    :header-rows: 1
@@ -536,18 +541,18 @@ layout on RTL 674f59d (see `Layouts that miss`_).
      - pass
    * - ``kw_ctx``
      - ``KW_CFG_PNR``
-     - 674f59d
-     - 50 ps
-     - 7,801
-     - 904
-     - +1,274.4
-     - +1,774.0
-     - +68.8
-     - +11.8
+     - 2ee5bea
+     - 25 ps
+     - 6,457
+     - 809
+     - +1,525.7
+     - +1,879.5
+     - +26.7
+     - +4.2
      - 0
-     - 68 min
-     - 2.9 GB
-     - pass (RTL changed since)
+     - 51 min
+     - 3.1 GB
+     - pass
    * - ``kw_node``
      - ``KW_CFG_PNR_REDUCED``
      - 674f59d
@@ -634,18 +639,18 @@ layout on RTL 674f59d (see `Layouts that miss`_).
      - pass
    * - ``kw_ingress``
      - ``KW_CFG_PNR``
-     - 674f59d
-     - 50 ps
-     - 17,311
-     - 2,112
-     - +314.9
-     - +884.0
-     - +16.8
-     - -7.1 (-28.0)
+     - 2ee5bea
+     - 25 ps
+     - 12,270
+     - 1,744
+     - +298.4
+     - +876.7
+     - +13.0
+     - +2.3
      - 0
-     - 137 min
-     - 5.7 GB
-     - miss, hold at BC
+     - 86 min
+     - 4.7 GB
+     - pass
    * - ``kw_extract``
      - ``KW_CFG_PNR_REDUCED``
      - 674f59d
@@ -659,67 +664,63 @@ layout on RTL 674f59d (see `Layouts that miss`_).
      - 0
      - 199 min
      - 12.8 GB
-     - miss, hold at BC
+     - miss, hold at BC (see `Layouts that miss`_)
    * - ``kw_align``
      - ``KW_CFG_PNR``
-     - 674f59d
-     - 50 ps
-     - 27,698
-     - 3,463
-     - +557.9
-     - +714.1
-     - +43.5
-     - -0.5 (-0.5)
+     - 2ee5bea
+     - 25 ps
+     - 23,906
+     - 3,187
+     - +578.4
+     - +724.3
+     - +20.8
+     - +6.7
      - 0
-     - 82 min
-     - 7.5 GB
-     - miss, hold at BC
+     - 117 min
+     - 7.2 GB
+     - pass
 
 Time of stages is the sum of the stage logs. For ``kw_binner`` and ``kw_instcam`` it includes a
 detailed route that the kernel stopped for memory, after which ``make pnr PNR_RESUME=1`` continued
 from global route.
 
-At the fast corner the passing layouts end with 4.6 to 18.4 ps of hold slack. The hold repair adds
-1,000 to 7,000 buffers per unit, nearly all on paths from a port to a flop or from a flop to a port
-through no logic, which the 20 ps hold requirement at the ports and the 50 ps hold uncertainty of
-these layouts asked for. The sign-off of ``kw_ctx`` found 15 input pins over the slew limit, all
-behind an ``INVx1`` port driver.
+At the fast corner the layouts at 25 ps end with 2.3 to 6.7 ps of hold slack and those at 50 ps
+with 4.6 to 18.4 ps. The hold repair stops at its margin with the global route parasitics, and the
+extracted parasitics of sign-off take part of that margin. With 25 ps of hold uncertainty the repair
+finds far fewer endpoints: ``kw_ctx``, ``kw_ingress`` and ``kw_align`` needed no pass of the hold
+check after global route, where ``kw_ingress`` needed a change of floor and utilization at 50 ps.
+No sign-off at 25 ps found a pin over the slew or capacitance limit.
 
 Layouts that miss
 ~~~~~~~~~~~~~~~~~
 
-Each unit gets two attempts, and a unit that still misses is listed with its best figure. The
-misses below are of RTL 674f59d with the 50 ps hold uncertainty.
+Each unit gets two attempts, and a unit that still misses is listed with its best figure. Neither
+unit below has a finished layout at 25 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Attempts
-     - Best figure
+     - Attempts at 25 ps
+     - Best finished layout
      - Attempts in detail
-   * - ``kw_ingress``
-     - 2
-     - hold at BC -7.1 ps (total -28.0 ps)
-     - The first attempt repaired hold after global route below a floor of 15 ps, inserted 3,500
-       hold buffers (12.5% more area) over 2,523 endpoints and stopped in the incremental global
-       route on congestion (``GRT-0232``). The second, at utilization 25 and a floor of 0, gave
-       the row above.
-   * - ``kw_extract``
-     - 1
-     - hold at BC -1.2 ps
-     - No second attempt was run on RTL 674f59d.
-   * - ``kw_align``
-     - 1
-     - hold at BC -0.5 ps
-     - No second attempt was run on RTL 674f59d.
    * - ``kw_state``
-     - 2
-     - no finished layout
-     - The second attempt repaired hold after global route in two passes and 123 minutes (-15.8 ps,
-       then +26.6 ps over 6,263 endpoints) and left +101.3 ps of setup. Its detailed route did not
-       finish. The best finished layout of ``kw_state``, of an RTL before 674f59d, missed hold at
-       the fast corner by 5.0 ps (total -33.9 ps) and had 49 input pins over the slew limit.
+     - 1, not finished
+     - none on the pending-write RTL. Of an RTL before 674f59d at 50 ps, hold at BC -5.0 ps
+       (total -33.9 ps), with 49 input pins over the slew limit
+     - The attempt on RTL 8a632a9 (``make pnr UNIT=kw_state NUM_CORES=4``) repaired hold after
+       global route in one pass over 3,980 endpoints in 48 minutes, from +0.9 ps to +29.9 ps, with
+       +114.9 ps of setup. Its detailed route then stopped at 20% of its first pass with
+       ``Error: out of memory``, at 20.6 GB, against the 20 GB cap that ``make pnr`` sets with
+       ``SYNTH_MEMORY_KB``. Two attempts on RTL 674f59d at 50 ps did not finish either, and the
+       second of them repaired hold after global route in two passes and 123 minutes before its
+       detailed route was stopped.
+   * - ``kw_extract``
+     - 1, not finished
+     - hold at BC -1.2 ps, RTL 674f59d at 50 ps (one attempt)
+     - The attempt from commit 2ee5bea reached global route with +11.1 ps of hold and +454.4 ps of
+       setup, and its detailed route was stopped in its second pass (8,699 violations after the
+       first) to give the memory of the machine to ``kw_state``.
 
 Reduced layout build
 ~~~~~~~~~~~~~~~~~~~~

@@ -80,74 +80,71 @@ one value of it. Only `KW_CFG` ships.
 
 ## Release status
 
-This version is not release 1.0, because `make pnr` is not clean at the fast corner and the release
-figures have not all been measured on the current RTL. Every feature of the requirements is in RTL
-and tested at the top level. Since commit 674f59d only `kw_state` (the pending-write buffer, and
-since 8a632a9 one copy of its head pointer per state word), `kw_ctx` (a message retires when its
-state update is written or discarded) and their wiring in `kw_top` have changed. `syn/kw.sdc` now
-gives hold a clock uncertainty of 25 ps of its own, and setup keeps 50 ps.
+This version is not release 1.0. `kw_state` and `kw_extract` have no finished layout with the
+current constraints, and the gate-level check and the CI times on an idle machine have not been
+measured on the current RTL. Every feature of the requirements is in RTL and tested at the top
+level. Since commit 674f59d only `kw_state` (the pending-write buffer, and since 8a632a9 one copy of
+its head pointer per state word), `kw_ctx` (a message retires when its state update is written or
+discarded) and their wiring in `kw_top` have changed. `syn/kw.sdc` gives hold a clock uncertainty of
+25 ps of its own, and setup keeps 50 ps.
 
 | Release criterion | Checked by | Status |
 |---|---|---|
-| Every feature in RTL and tested at the top level | `make test` | met (the second feed is later work) |
-| Lint, elaboration, tests, proofs, CI coverage and mutants pass | `.ci/run` | pass on RTL eb9bcf6 |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on an otherwise idle machine | not measured on the pending-write RTL (1,707 s on a shared machine, no 2-core run) |
-| The four targets at their full figures | `make targets` | three pass on RTL eb9bcf6, 1,000 swaps pass on RTL 674f59d only |
-| 90% of lines and branches and every cover point with every test | `make coverage` | pass on RTL 674f59d |
+| Every feature in RTL and tested at the top level | `make test` | met on RTL 8a632a9 (the second feed is later work) |
+| Lint, elaboration, tests, proofs, CI coverage and mutants pass | `.ci/run` | pass on RTL 8a632a9 (commit 8812690) |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on an otherwise idle machine | not measured on the pending-write RTL (see Results) |
+| The four targets at their full figures | `make targets` | all four pass on RTL 8a632a9 |
+| 90% of lines and branches and every cover point with every test | `make coverage` | pass on RTL 8a632a9 |
 | The full-size design synthesized and timed | `make synth` | every stage edge positive, `kw_instcam` misses its side of one crossing before placement |
-| Every unit routed with no violation and no negative slack at both corners | `make pnr` | miss on RTL 674f59d (hold at the fast corner), and `kw_state` has no finished layout |
-| The netlist passes a top-level test and leaves reset with known control outputs | `make gls` | pass on RTL 674f59d |
+| Every unit routed with no violation and no negative slack at both corners | `make pnr` | ten units pass, `kw_state` and `kw_extract` have no finished layout at 25 ps of hold uncertainty |
+| The netlist passes a top-level test and leaves reset with known control outputs | `make gls` | pass on RTL 674f59d, not run on the pending-write RTL |
 | No known data corruption or hang | Known issues | none listed |
 
 ## Results
 
 Each figure names the make target and the log line that measured it, and the RTL commit. The test
-figures come from the `make test` step of `.ci/run` on a clean clone of RTL eb9bcf6 and its
-testbench, which passed every unit testbench and all 56 top-level tests of the list (60 in all).
-Every checked run ends with seven lines that begin with `[tb] traffic:` (or the test's name), as
-the test plan describes.
+figures of RTL 8a632a9 come from the `make test` step of `.ci/run` on a clean clone of commit
+8812690 (RTL 8a632a9 and the current testbench), which passed every unit testbench and all 56
+top-level tests of the list (60 in all). The targets ran with `make targets` on the full-size
+binary of commit 77b1463 (the same RTL, before the last change to `fcs_state_cam`). Every checked
+run ends with seven lines that begin with `[tb] traffic:` (or the test's name), as the test plan
+describes.
 
 | Target (requirement) | Measured by, log line | RTL | Figure |
 |---|---|---|---|
-| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages), line `latency L` | eb9bcf6 | L = 10, spread 0 on every record of every test |
-| Latency over 200,000 random messages | `make targets` (`latency_soak`), lines `latency L` and `without a record` | eb9bcf6 | 200,004 messages, 169,174 records checked, 30,830 counted drops, 0 lost, L = 10, spread 0 |
-| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make targets` and `make test` (`rate`), lines `records checked`, `without a record` and `latency L` | eb9bcf6 | 100,001 beats, 72,728 messages, 72,728 records checked, 0 lost, L = 10, spread 0 |
-| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 674f59d | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0 |
-| Swaps under full load, at the size that CI runs | `make test` (`swap_under_load`), same lines | eb9bcf6 | 61 swapped (60 plus the first load), 58 rollbacks, 74,028 records checked of 74,028 messages, L = 10, spread 0 |
-| Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | eb9bcf6 | 69 retracts, all 69 checked at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | eb9bcf6 | lines 100% (830 of 830), branches 100% (587 of 587), 132 of 132 bins |
-| The same with every top-level test | `make coverage` at `KW_CFG_SMALL`, lines `total` and `coverage: the tests of dv/coverage/ci_tests.txt reach` | 674f59d | 776 of 776 lines, 559 of 559 branches, 120 of 120 bins, and the CI list reached all 1,010 points that the whole list reached |
-| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, lines `formal: <proof> <property>` | eb9bcf6 | 90 of 90 properties by k-induction, 15 of 15 cover points |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, line `mutants: <n> equivalent, <n> killed` | eb9bcf6 | 34 rows, 33 killed, 1 proved equivalent, none waived |
-| The full-size design synthesized and timed | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | 674f59d, `kw_state` eb9bcf6 | every stage edge E0 to E10 positive, from +181.5 ps (`kw_state`, E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` (-127.2 ps) meets its budgets |
+| Every decision exactly L cycles after its trigger beat, L at most 10, zero spread | `make test` (`latency_sweep`, `random` seeds 1 to 3, `rate`, `swap_under_load`, `latency_soak` at 20,000 messages), line `latency L` | 8a632a9 | L = 10, spread 0 on every record of every test |
+| Latency over 200,000 random messages | `make targets` (`latency_soak`), lines `latency L` and `without a record` | 8a632a9 | 200,004 messages, 169,174 records checked, 30,830 counted drops, 0 lost, L = 10, spread 0 |
+| No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make targets` (`rate`), lines `records checked`, `without a record` and `latency L` | 8a632a9 | 100,001 beats, 72,728 messages, 72,728 records checked, 0 lost, L = 10, spread 0 |
+| 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 8a632a9 | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0, in 1,671 s |
+| Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | 8a632a9 | 69 retracts, all 69 checked at E + 4 |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 8a632a9 | lines 100% (834 of 834), branches 100% (589 of 589), 132 of 132 bins |
+| The same with every top-level test | `make coverage` at `KW_CFG_SMALL`, lines `total` and `coverage: the tests of dv/coverage/ci_tests.txt reach` | 8a632a9 | 834 of 834 lines, 589 of 589 branches, 132 of 132 bins, and the CI list reached all 1,073 points that the whole list reached |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, lines `formal: <proof> <property>` | 8a632a9 | 90 of 90 properties by k-induction, 15 of 15 cover points |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, line `mutants: <n> equivalent, <n> killed` | 8a632a9 | 34 rows, 33 killed, 1 proved equivalent, none waived |
+| The full-size design synthesized and timed | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | 674f59d, `kw_state` 8a632a9 | every stage edge E0 to E10 positive, from +181.5 ps (`kw_state`, E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` (-127.2 ps) meets its budgets |
 | The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL`, lines `reset: data inputs` and `passed on the netlist of` | 674f59d | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, and all 14 control outputs are known through reset |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | eb9bcf6 | 1,707 s on 8 cores shared with up to four simulation builds and a synthesis, so not a release figure, and no 2-core run |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | 8a632a9 | 1,363 s on 8 cores shared with a layout of `kw_state` and simulation builds, so not a release figure, and no 2-core run |
 
 Notes on the figures:
 
-- Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2, and
-  `latency_soak` in `make test` gave 16,940 records of 20,003 messages. The other messages of both
-  soak runs were counted drops (line `without a record`).
-- Targets. On RTL eb9bcf6 the runs of `dv/tests/targets.txt` used the full-size binary of the
-  `.ci/run` above, through `scripts/run_tests.py --list dv/tests/targets.txt --report`, five at a
-  time (`random` seed 4 gave 763 records of 914 messages with 4 retracts, all at L = 10 and
-  spread 0). Its `swap_under_load` at 1,000 swaps did not finish, because that invocation kept the
-  runner's default limit of 900 s and the test took 1,396 s on RTL 674f59d. `make targets` allows
-  14,400 s.
+- Latency. `latency_sweep` gave 768 records over 16 alignments and type offsets 0 and 2. The
+  messages of the soak runs without a record were counted drops (line `without a record`).
+- Targets. `make targets` ran the five rows of `dv/tests/targets.txt` five at a time on a machine
+  shared with layouts (`random` seed 4 gave 763 records of 914 messages with 4 retracts, all at
+  L = 10 and spread 0).
 - Coverage. The CI list holds 13 tests, with 70 points excluded, each with a reason, and all
-  132 bins of the 18 covergroups hit.
+  132 bins of the 18 covergroups hit. `make coverage` ran on commit 8812690.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, except
   the trigger end of `messages` (see Known issues). The copies of the CAM commit are assumed equal
   to the commit in the pipeline and link proofs, which the context proof proves.
-- Mutants. In CI 33 rows ran in the guarded build and row 26 on its own copy. Row 21 was proved
-  equivalent with eqy (`dv/mutants/m21.eqy`). Rows 35 to 38 come from `kw_state.sv` and
-  `kw_state_pending.sv`, and `fcs_state` kills all four. The test plan gives the history of the
-  table.
+- Mutants. Row 21 was proved equivalent with eqy (`dv/mutants/m21.eqy`). Rows 35 to 38 come from
+  `kw_state.sv` and `kw_state_pending.sv`, and `fcs_state` kills all four. The test plan gives the
+  history of the table.
 - Gate level. `random` seed 1 gave 762 records of 929 messages at L = 10 and spread 0. Synthesis
   took 2,113 s and the Verilator build 2,088 s, at up to 7.2 GB.
-- CI time. In the run on RTL eb9bcf6 the full-size testbench build took 651 s, the proofs 81 s, the
-  coverage build 140 s and its tests 65 s, and the mutants 217 s. RTL 674f59d passed in 1,064 s on
-  an otherwise idle 8-core machine, and an earlier RTL in 3,522 s on 2 cores.
+- CI time. In the run on commit 8812690 the full-size testbench build took 431 s, the proofs 71 s,
+  the coverage build 93 s and its tests 57 s, and the mutants 249 s. RTL 674f59d passed in 1,064 s
+  on an otherwise idle 8-core machine, and an earlier RTL in 3,522 s on 2 cores.
 
 ### Layout
 
@@ -157,22 +154,24 @@ negative setup or hold slack. The figures are worst slack in ps from the lines
 `pnr: <corner> setup worst slack` and `pnr: <corner> hold worst slack` of `make pnr UNIT=<unit>`,
 and cells include inserted buffers. Each row names the RTL commit that it laid out and the hold
 clock uncertainty of `syn/kw.sdc` that it was signed off with. The rows at 50 ps were signed off
-with the earlier `syn/kw.sdc`, which applied the whole setup uncertainty to hold as well.
+with the earlier `syn/kw.sdc`, which applied the whole setup uncertainty to hold as well, and the
+RTL and port loads of those units have not changed since. The rows at 25 ps were laid out from
+commit 2ee5bea, whose RTL of these units is that of 8a632a9.
 
 | Unit | Build | RTL | Hold uncertainty (ps) | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---|
 | `kw_msgsplit` | `KW_CFG_PNR` | 674f59d | 50 | 4,157 | +453.2 | +937.4 | +67.5 | +18.4 | 0 | pass |
-| `kw_ctx` | `KW_CFG_PNR` | 674f59d | 50 | 7,801 | +1,274.4 | +1,774.0 | +68.8 | +11.8 | 0 | pass, RTL changed since |
+| `kw_ctx` | `KW_CFG_PNR` | 2ee5bea | 25 | 6,457 | +1,525.7 | +1,879.5 | +26.7 | +4.2 | 0 | pass |
 | `kw_node` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 19,173 | +164.3 | +670.6 | +91.3 | +13.7 | 0 | pass |
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
 | `kw_feature` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,924 | +767.5 | +1,545.9 | +49.3 | +6.7 | 0 | pass |
 | `kw_binner` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,269 | +600.5 | +1,401.6 | +63.4 | +14.1 | 0 | pass |
 | `kw_csr` | `KW_CFG_PNR` | 674f59d | 50 | 25,250 | +1,367.0 | +1,762.6 | +54.5 | +4.6 | 0 | pass |
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 34,988 | +153.1 | +730.3 | +47.8 | +6.6 | 0 | pass |
-| `kw_ingress` | `KW_CFG_PNR` | 674f59d | 50 | 17,311 | +314.9 | +884.0 | +16.8 | -7.1 | 0 | miss, hold at BC, best of two attempts |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 40,770 | +479.3 | +1,378.5 | +54.8 | -1.2 | 0 | miss, hold at BC, one attempt |
-| `kw_align` | `KW_CFG_PNR` | 674f59d | 50 | 27,698 | +557.9 | +714.1 | +43.5 | -0.5 | 0 | miss, hold at BC, one attempt |
-| `kw_state` | `KW_CFG_PNR` | 674f59d | 50 | | | | | | | not finished, the second attempt left +26.6 ps of hold and +101.3 ps of setup after global route |
+| `kw_ingress` | `KW_CFG_PNR` | 2ee5bea | 25 | 12,270 | +298.4 | +876.7 | +13.0 | +2.3 | 0 | pass |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 40,770 | +479.3 | +1,378.5 | +54.8 | -1.2 | 0 | miss, hold at BC (its attempt at 25 ps was stopped in detailed routing) |
+| `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
+| `kw_state` | `KW_CFG_PNR` | 8a632a9 | 25 | | | | | | | not finished: global route left +29.9 ps of hold and +114.9 ps of setup, and the detailed route stopped at the 20 GB memory cap |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
@@ -181,14 +180,13 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | On RTL 674f59d with 50 ps of hold uncertainty, `kw_ingress`, `kw_extract` and `kw_align` miss hold at the fast corner by 7.1, 1.2 and 0.5 ps after the extracted parasitics of sign-off took up to 15 ps of the repair margin, and `kw_state` has no finished layout. |
-| Figures of earlier RTL | No figure of this README measured RTL 8a632a9, and the layout, gate-level, 1,000-swap and whole-list coverage figures are of RTL 674f59d. |
-| 1,000 swaps not run to the end on the pending-write RTL | The run on RTL eb9bcf6 stopped at the runner's default limit of 900 s, which is shorter than the test. |
-| CI time not measured for release | `.ci/run` of RTL eb9bcf6 took 1,707 s on an 8-core machine shared with other builds, and no 2-core run was made. |
+| `make pnr` not clean | `kw_state` has no finished layout (its detailed route needs more than the 20 GB memory cap of `make pnr` at 4 threads), and `kw_extract` has none at 25 ps of hold uncertainty (its best, at 50 ps, missed hold at the fast corner by 1.2 ps). |
+| Figures of earlier RTL | The gate-level figures, the seven layout rows at 50 ps and the synthesis rows of every unit but `kw_state` are of RTL 674f59d, and of those units only `kw_ctx` has changed since, whose synthesis was not run again. |
+| CI time not measured for release | `.ci/run` of this RTL ran only on an 8-core machine shared with layouts and simulations, and no 2-core run was made. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors or lanes, which the reduced layout build shrinks, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
-| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them, and the earlier layouts of `kw_ctx` and `kw_state` have 15 and 49 input pins over the slew limit behind an `INVx1` port driver. |
+| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them, and the last finished layout of `kw_state`, of an RTL before 674f59d, has 49 input pins over the slew limit behind an `INVx1` port driver. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Second feed not in this version | The second line with A/B arbitration is later work, and of that work only the pending-write buffer of `kw_state` is here, because it also applies to one line. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |

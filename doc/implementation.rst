@@ -712,7 +712,12 @@ unit below has a finished layout at 25 ps.
        global route in one pass over 3,980 endpoints in 48 minutes, from +0.9 ps to +29.9 ps, with
        +114.9 ps of setup. Its detailed route then stopped at 20% of its first pass with
        ``Error: out of memory``, at 20.6 GB, against the 20 GB cap that ``make pnr`` sets with
-       ``SYNTH_MEMORY_KB``. Two attempts on RTL 674f59d at 50 ps did not finish either, and the
+       ``SYNTH_MEMORY_KB``. Resumed from global route with a cap of 23.5 GB (``PNR_RESUME=1
+       SYNTH_MEMORY_KB=23500000``), it stopped in the same way at 10% of its first pass, at 23.1 GB.
+       The unit now has 18,097 um2 of cells and macros at 37% utilization after global route,
+       against 11,359 um2 for the layout of the earlier RTL, because the pending-write buffer holds
+       16 rows of 512 bits in flops, so it needs more memory than this 23 GB machine has at 4
+       threads. Two attempts on RTL 674f59d at 50 ps did not finish either, and the
        second of them repaired hold after global route in two passes and 123 minutes before its
        detailed route was stopped.
    * - ``kw_extract``

@@ -171,7 +171,7 @@ commit 2ee5bea, whose RTL of these units is that of 8a632a9.
 | `kw_ingress` | `KW_CFG_PNR` | 2ee5bea | 25 | 12,270 | +298.4 | +876.7 | +13.0 | +2.3 | 0 | pass |
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 40,770 | +479.3 | +1,378.5 | +54.8 | -1.2 | 0 | miss, hold at BC (its attempt at 25 ps was stopped in detailed routing) |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
-| `kw_state` | `KW_CFG_PNR` | 8a632a9 | 25 | | | | | | | not finished: global route left +29.9 ps of hold and +114.9 ps of setup, and the detailed route stopped at the 20 GB memory cap |
+| `kw_state` | `KW_CFG_PNR` | 8a632a9 | 25 | | | | | | | not finished: global route left +29.9 ps of hold and +114.9 ps of setup, and the detailed route ran out of memory twice (20.6 and 23.1 GB) |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
@@ -180,7 +180,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` has no finished layout (its detailed route needs more than the 20 GB memory cap of `make pnr` at 4 threads), and `kw_extract` has none at 25 ps of hold uncertainty (its best, at 50 ps, missed hold at the fast corner by 1.2 ps). |
+| `make pnr` not clean | `kw_state` has no finished layout (its detailed route at `KW_CFG_PNR` stopped out of memory at 20.6 GB and, resumed, at 23.1 GB), and `kw_extract` has none at 25 ps of hold uncertainty (its best, at 50 ps, missed hold at the fast corner by 1.2 ps). |
 | Figures of earlier RTL | The gate-level figures, the seven layout rows at 50 ps and the synthesis rows of every unit but `kw_state` are of RTL 674f59d, and of those units only `kw_ctx` has changed since, whose synthesis was not run again. |
 | CI time not measured for release | `.ci/run` of this RTL ran only on an 8-core machine shared with layouts and simulations, and no 2-core run was made. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors or lanes, which the reduced layout build shrinks, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |

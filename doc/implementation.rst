@@ -506,7 +506,9 @@ names the RTL commit that it laid out and the hold clock uncertainty of ``syn/kw
 signed off with. The rows at 50 ps are of RTL 674f59d and the earlier ``syn/kw.sdc``, which applied
 the setup uncertainty to hold as well, and the RTL of those units has not changed since. The rows at
 25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9. ``kw_state``
-and ``kw_extract`` have no finished layout at 25 ps (see `Layouts that miss`_).
+has no finished layout at 25 ps (see `Layouts that miss`_). The detailed route of ``kw_extract``
+was stopped once in its second pass to free memory, and ``make pnr UNIT=kw_extract NUM_CORES=6
+PNR_RESUME=1`` ran it again from global route, so its time of stages leaves out the stopped route.
 
 .. list-table:: ``make pnr UNIT=<unit>``
    :header-rows: 1
@@ -653,18 +655,18 @@ and ``kw_extract`` have no finished layout at 25 ps (see `Layouts that miss`_).
      - pass
    * - ``kw_extract``
      - ``KW_CFG_PNR_REDUCED``
-     - 674f59d
-     - 50 ps
-     - 40,770
-     - 4,453
-     - +479.3
-     - +1,378.5
-     - +54.8
-     - -1.2 (-1.2)
+     - 2ee5bea
+     - 25 ps
+     - 37,477
+     - 4,213
+     - +507.1
+     - +1,389.2
+     - +29.8
+     - +8.0
      - 0
-     - 199 min
-     - 12.8 GB
-     - miss, hold at BC (see `Layouts that miss`_)
+     - 62 min
+     - 13.9 GB
+     - pass
    * - ``kw_align``
      - ``KW_CFG_PNR``
      - 2ee5bea
@@ -684,18 +686,19 @@ Time of stages is the sum of the stage logs. For ``kw_binner`` and ``kw_instcam`
 detailed route that the kernel stopped for memory, after which ``make pnr PNR_RESUME=1`` continued
 from global route.
 
-At the fast corner the layouts at 25 ps end with 2.3 to 6.7 ps of hold slack and those at 50 ps
+At the fast corner the layouts at 25 ps end with 2.3 to 8.0 ps of hold slack and those at 50 ps
 with 4.6 to 18.4 ps. The hold repair stops at its margin with the global route parasitics, and the
 extracted parasitics of sign-off take part of that margin. With 25 ps of hold uncertainty the repair
-finds far fewer endpoints: ``kw_ctx``, ``kw_ingress`` and ``kw_align`` needed no pass of the hold
-check after global route, where ``kw_ingress`` needed a change of floor and utilization at 50 ps.
+finds far fewer endpoints: ``kw_ctx``, ``kw_ingress``, ``kw_align`` and ``kw_extract`` needed no
+pass of the hold check after global route, where ``kw_ingress`` needed a change of floor and
+utilization at 50 ps.
 No sign-off at 25 ps found a pin over the slew or capacitance limit.
 
 Layouts that miss
 ~~~~~~~~~~~~~~~~~
 
-Each unit gets two attempts, and a unit that still misses is listed with its best figure. Neither
-unit below has a finished layout at 25 ps.
+Each unit gets two attempts, and a unit that still misses is listed with its best figure. The unit
+below has no finished layout at 25 ps.
 
 .. list-table::
    :header-rows: 1
@@ -720,12 +723,6 @@ unit below has a finished layout at 25 ps.
        threads. Two attempts on RTL 674f59d at 50 ps did not finish either, and the
        second of them repaired hold after global route in two passes and 123 minutes before its
        detailed route was stopped.
-   * - ``kw_extract``
-     - 1, not finished
-     - hold at BC -1.2 ps, RTL 674f59d at 50 ps (one attempt)
-     - The attempt from commit 2ee5bea reached global route with +11.1 ps of hold and +454.4 ps of
-       setup, and its detailed route was stopped in its second pass (8,699 violations after the
-       first) to give the memory of the machine to ``kw_state``.
 
 Reduced layout build
 ~~~~~~~~~~~~~~~~~~~~

@@ -80,8 +80,8 @@ one value of it. Only `KW_CFG` ships.
 
 ## Release status
 
-This version is not release 1.0. `kw_state` and `kw_extract` have no finished layout with the
-current constraints, and the gate-level check and the CI times on an idle machine have not been
+This version is not release 1.0. `kw_state` has no finished layout with the current constraints,
+and the gate-level check and the CI times on an idle machine have not been
 measured on the current RTL. Every feature of the requirements is in RTL and tested at the top
 level. Since commit 674f59d only `kw_state` (the pending-write buffer, and since 8a632a9 one copy of
 its head pointer per state word), `kw_ctx` (a message retires when its state update is written or
@@ -96,7 +96,7 @@ discarded) and their wiring in `kw_top` have changed. `syn/kw.sdc` gives hold a 
 | The four targets at their full figures | `make targets` | all four pass on RTL 8a632a9 |
 | 90% of lines and branches and every cover point with every test | `make coverage` | pass on RTL 8a632a9 |
 | The full-size design synthesized and timed | `make synth` | every stage edge positive, `kw_instcam` misses its side of one crossing before placement |
-| Every unit routed with no violation and no negative slack at both corners | `make pnr` | ten units pass, `kw_state` and `kw_extract` have no finished layout at 25 ps of hold uncertainty |
+| Every unit routed with no violation and no negative slack at both corners | `make pnr` | eleven units pass, `kw_state` has no finished layout at 25 ps of hold uncertainty |
 | The netlist passes a top-level test and leaves reset with known control outputs | `make gls` | pass on RTL 674f59d, not run on the pending-write RTL |
 | No known data corruption or hang | Known issues | none listed |
 
@@ -169,7 +169,7 @@ commit 2ee5bea, whose RTL of these units is that of 8a632a9.
 | `kw_csr` | `KW_CFG_PNR` | 674f59d | 50 | 25,250 | +1,367.0 | +1,762.6 | +54.5 | +4.6 | 0 | pass |
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 34,988 | +153.1 | +730.3 | +47.8 | +6.6 | 0 | pass |
 | `kw_ingress` | `KW_CFG_PNR` | 2ee5bea | 25 | 12,270 | +298.4 | +876.7 | +13.0 | +2.3 | 0 | pass |
-| `kw_extract` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 40,770 | +479.3 | +1,378.5 | +54.8 | -1.2 | 0 | miss, hold at BC (its attempt at 25 ps was stopped in detailed routing) |
+| `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
 | `kw_state` | `KW_CFG_PNR` | 8a632a9 | 25 | | | | | | | not finished: global route left +29.9 ps of hold and +114.9 ps of setup, and the detailed route ran out of memory twice (20.6 and 23.1 GB) |
 
@@ -180,7 +180,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` has no finished layout (its detailed route at `KW_CFG_PNR` stopped out of memory at 20.6 GB and, resumed, at 23.1 GB), and `kw_extract` has none at 25 ps of hold uncertainty (its best, at 50 ps, missed hold at the fast corner by 1.2 ps). |
+| `make pnr` not clean | `kw_state` has no finished layout (its detailed route at `KW_CFG_PNR` stopped out of memory at 20.6 GB and, resumed, at 23.1 GB) |
 | Figures of earlier RTL | The gate-level figures, the seven layout rows at 50 ps and the synthesis rows of every unit but `kw_state` are of RTL 674f59d, and of those units only `kw_ctx` has changed since, whose synthesis was not run again. |
 | CI time not measured for release | `.ci/run` of this RTL ran only on an 8-core machine shared with layouts and simulations, and no 2-core run was made. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors or lanes, which the reduced layout build shrinks, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |

@@ -206,15 +206,20 @@ synth-unit:
 # stopped layout after its last finished stage.
 NUM_CORES ?= $(NPROC)
 PNR_RESUME ?= 0
-# Units past 40,000 cells at KW_CFG_PNR are laid out at the reduced layout build
+# Units past 40,000 cells at KW_CFG_PNR are laid out at a reduced layout build: kw_state at
+# KW_CFG_PNR_STATE (two state words), the others at KW_CFG_PNR_REDUCED
 PNR_REDUCED_UNITS := kw_extract kw_instcam kw_feature kw_binner kw_node kw_tree
+PNR_STATE_UNITS := kw_state
+layout_build = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),KW_CFG_PNR_REDUCED,$(if \
+	$(filter $(1),$(PNR_STATE_UNITS)),KW_CFG_PNR_STATE,KW_CFG_PNR))
+PNR_UNITS := $(foreach unit,$(if $(UNIT),$(UNIT),$(KW_UNITS)),$(unit):$(call layout_build,$(unit)))
 
 pnr:
 	@failed=""; \
-	for unit in $(if $(UNIT),$(UNIT),$(KW_UNITS)); do \
+	for item in $(PNR_UNITS); do \
+		unit=$${item%%:*}; build=$${item#*:}; \
 		(ulimit -v $(SYNTH_MEMORY_KB); NUM_CORES=$(NUM_CORES) KW_PNR_RESUME=$(PNR_RESUME) scripts/orfs.sh pnr $$unit \
-			$$(if [[ " $(PNR_REDUCED_UNITS) " == *" $$unit "* ]]; then echo KW_CFG_PNR_REDUCED; else echo KW_CFG_PNR; fi) \
-			$(PNR_DIR)/$$unit) || \
+			$$build $(PNR_DIR)/$$unit) || \
 			failed="$$failed $$unit"; \
 	done; \
 	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi
@@ -223,7 +228,6 @@ pnr:
 # layout build whose figures are missing or come from other sources is synthesized first. The
 # target fails on missing figures and on a driver that drives more loads at the shipped build than
 # its signal does at the layout build.
-layout_build = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),KW_CFG_PNR_REDUCED,KW_CFG_PNR)
 FANOUT_UNITS := $(foreach unit,$(KW_UNITS),$(unit):$(call layout_build,$(unit)))
 
 .PHONY: fanout

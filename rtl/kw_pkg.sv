@@ -91,6 +91,30 @@ package kw_pkg;
       instrument_group: 64
   };
 
+  // Layout build of kw_state for make pnr: KW_CFG_PNR with two state words. Each state word has
+  // its own head-pointer copy, 16-to-1 write-row mux, forwarding select and RAM columns, so two
+  // words keep every path and per-word load of the unit while its 16-entry pending buffer of
+  // eight words takes it past 40,000 cells at KW_CFG_PNR.
+  localparam kw_cfg_t KW_CFG_PNR_STATE = '{
+      trees: 8,
+      depth: 6,
+      features: 32,
+      comparators: 256,
+      thresholds: 31,
+      instruments: 256,
+      state_words: 2,
+      types: 16,
+      descriptors: 16,
+      field_lanes: 4,
+      feature_lanes: 8,
+      messages: 8,
+      filters: 16,
+      latency: 10,
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64
+  };
+
   // Reduced build for coverage and mutant runs
   localparam kw_cfg_t KW_CFG_SMALL = '{
       trees: 2,

@@ -125,7 +125,10 @@ package kw_pkg;
       latency: 10,
       log_depth: 16,
       comparator_group: 32,
-      instrument_group: 64
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
   };
 
   // Reduced build for coverage and mutant runs

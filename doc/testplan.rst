@@ -616,8 +616,7 @@ Tests
      - a held twin played after an errored first copy, ending good and errored; mark clearing;
        the state RAM word for word (``check_state``), ``no_loss``; the lead moving off a line
        whose copy ended errored, and off a line whose latest errored copy has a twin held in the
-       other line's buffer (lead rule 3). Known issue: the RTL of this branch does not follow lead
-       rule 3, so records, counters and the lead differ from the model
+       other line's buffer (lead rule 3)
    * - ``ab_fcs_single``
      - line B alone (``LINE_CTRL`` = 2) with errored frames, long messages, and load, add and
        increment rules on four instruments
@@ -625,8 +624,7 @@ Tests
    * - ``ab_error_burst``
      - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
      - no overflow and no loss (``no_loss``), the lead moving to line B while line A's copies end
-       errored. Known issue: the RTL of this branch does not follow lead rule 3, so ``LINE_STATUS``
-       shows the lead on line A where the model has moved it to line B
+       errored
    * - ``ab_channels``
      - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
        older than the window, copies inside the window sent again, and a sequence reset of one
@@ -646,8 +644,7 @@ Tests
      - a limit written below the count sets ``DOWN`` at edge v, a limit of 0 leaves ``DOWN`` set,
        disabling a line clears its ``DOWN`` and enabling it restarts its count at v - 1, a first
        beat at the edge the count reaches the limit takes the line down for one edge
-       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear). Known issue: ``DOWN_A`` stays clear after the
-       first write
+       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear)
    * - ``ab_overflow``
      - one line sends 80-beat datagrams back to back while the other line's own datagrams of
        another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in

@@ -613,6 +613,11 @@ class kw_merge;
     waiting.push_back(frame);
   endfunction
 
+  // The 97th beat of a dual-line frame is captured at this edge
+  function bit reaches_limit(kw_merge_frame frame);
+    return frame.dual && frame.beats() > frame_beats && frame.capture[frame_beats] == now;
+  endfunction
+
   // Has the holder been judged, or for a holder without a number, has it ended
   function bit holder_judged();
     if (holder.numbered()) return holder.merged[holder.sequence_beat] >= 0;
@@ -862,7 +867,8 @@ class kw_merge;
         foreach (waiting[i]) begin
           if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
         end
-        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
+        // A frame whose 97th beat arrives at this edge is dropped, and the play goes to another candidate
+        if (oldest != null && oldest.first_edge() + play_delay <= now && !reaches_limit(oldest)) frame = oldest;
       end
       if (frame != null) begin
         if (frame.fcs_error && frame.last_edge() < now) begin

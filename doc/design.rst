@@ -653,10 +653,12 @@ therefore compares the number of its waiting copies with the window of their cha
 sequence beat has arrived, and drops a copy that is marked received or older than the window,
 counted as a duplicate or stale copy. The check only reads the window. It waits until no copy judged
 new with the same number holds the stream, so that the mark clearing of an errored twin is seen
-first, and its drop goes ahead of a play decided in the same cycle. A frame that is dropped at the
-next edge still counts as waiting for the pass-through of a first beat of its line, so the line's
-frames keep their order. The drops of one line in one cycle are added up and ``cnt_arbiter_t``
-carries the count, so each is counted in its own cycle.
+first, and its drop goes ahead of a play decided in the same cycle. A holder that is preempted
+waits from that edge, so it is checked in the cycle of its preemption too. Its errored last beat
+at the port in that cycle shows only at the next edge, so that drop is counted. A frame that is
+dropped at the next edge still counts as waiting for the pass-through of a first beat of its
+line, so the line's frames keep their order. The drops of one line in one cycle are added up and
+``cnt_arbiter_t`` carries the count, so each is counted in its own cycle.
 
 The lead register of each line holds the channel and number of its latest sequence beat at the
 port, and two flags for how that frame ended at the port. A good last beat at edge f moves the lead

@@ -355,10 +355,12 @@ module kw_arbiter_line
   assign play_drop_o = play_drop;
 
   // Waiting copies with a channel and number. A copy whose FCS error shows in this cycle goes
-  // without a count at the next edge.
+  // without a count at the next edge. A holder preempted in this cycle waits from this edge, so
+  // it is checked too and can be dropped at the next edge. Its errored last beat at the port in
+  // this cycle shows only in the next, so the drop is counted.
   for (genvar k = 0; k < Frames; k++) begin : g_received
-    assign received_check_o[k] = held_q[k] && !stream_q[k] && numbered_q[k] && !errored_q[k] &&
-        !(port_error && end_entry_q == EntryWidth'(k));
+    assign received_check_o[k] = held_q[k] && (!stream_q[k] || preempt_i) && numbered_q[k] &&
+        !errored_q[k] && !(port_error && end_entry_q == EntryWidth'(k));
   end
 
   assign received_channel_o = channel_q;
@@ -428,7 +430,7 @@ module kw_arbiter_line
       if (waiting && end_frame && port_error) release_entry[k] = 1'b1;
       if (waiting && port_frame && overlong) release_entry[k] = 1'b1;
       if (waiting && !enable_i) release_entry[k] = 1'b1;
-      if (waiting && received_drop_i[k]) release_entry[k] = 1'b1;
+      if (held_q[k] && (!stream_q[k] || preempt_i) && received_drop_i[k]) release_entry[k] = 1'b1;
     end
   end
 

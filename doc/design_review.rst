@@ -209,7 +209,8 @@ its severity, the fix now in the design and the test or run named for it. Test n
        those of the other line, so the good line's copies go ahead and the corrupting line's copies
        are dropped as already received.
      - ``ab_error_burst``, ``ab_fcs_twin``, ``ab_waiting``, unit test ``arbiter`` (errors on the
-       leading line at line rate, FCS error on the first copy, random seeds)
+       leading line at line rate, FCS error on the first copy, a played twin preempted at its
+       errored last beat, random seeds)
    * - A4
      - Line A loses N and line B's copy waits in its buffer because line B is not leading, so the
        records of N leave 15 cycles after their trigger beat and the retract 9 cycles after the last

@@ -77,6 +77,7 @@ module tb_arbiter;
   localparam int CaseSingle = 16;
   localparam int CaseLimitWrite = 17;
   localparam int CaseRoomEdge = 18;
+  localparam int CaseErroredTwin = 19;
 
   // One entry of the run list
   typedef struct {
@@ -713,6 +714,7 @@ module tb_arbiter;
     add_entry("reset in mid-traffic", 2'b11, 0, CaseRandom, 1);
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
     add_entry("first beat right after a written last beat", 2'b11, 0, CaseRoomEdge);
+    add_entry("played twin preempted at its errored last beat", 2'b11, 0, CaseErroredTwin);
 
     // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
     if ($test$plusargs("random_only")) entries.delete();

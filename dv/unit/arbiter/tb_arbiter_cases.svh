@@ -76,8 +76,10 @@ class tb_case;
     end
   endfunction
 
-  // A datagram with random content, its number in the header
-  function tb_datagram new_datagram(int channel, bit [31:0] number, int unsigned beats);
+  // A datagram with random content, its number in the header. With past_sequence, the datagram
+  // ends that many beats after its sequence beat, whatever beats says.
+  function tb_datagram new_datagram(int channel, bit [31:0] number, int unsigned beats,
+                                    int unsigned past_sequence = 0);
     tb_datagram datagram;
     int unsigned field;
     int unsigned sequence_beat;
@@ -91,6 +93,7 @@ class tb_case;
     sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
                                                sequence_wide);
     if (beats <= sequence_beat) beats = sequence_beat + 1;
+    if (past_sequence != 0) beats = sequence_beat + 1 + past_sequence;
     datagram.beats = beats;
     datagram.bytes = new[beats * 16];
     foreach (datagram.bytes[i]) datagram.bytes[i] = 8'($urandom);
@@ -532,6 +535,41 @@ class tb_case;
         end
       end
 
+      // Line A accepts a datagram while its twin on line B waits. The twin is played, and line A
+      // preempts it before its verdict, at the edge of its errored last beat or one edge after.
+      // At the edge the twin is dropped as already received and counted, and one edge after it is
+      // dropped as errored without a count.
+      CaseErroredTwin: begin
+        for (int i = 0; i < 6; i++) begin
+          longint base;
+          longint edges[$];
+          longint preempt_at;
+          tb_datagram datagram;
+          int unsigned sequence_beat;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(7, number, 0, 1);
+          sequence_beat = datagram.beats - 2;
+
+          // Line A back to back, line B every other edge up to its sequence beat
+          line_edges(base, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          edges.delete();
+          for (int unsigned beat = 0; beat <= sequence_beat; beat++) begin
+            edges.push_back(base + 2 + 2 * beat);
+          end
+          edges.push_back(edges[$] + 1);
+          void'(add_copy(1, datagram, edges, 1));
+
+          // Line A's next datagram preempts the played twin
+          preempt_at = edges[$] + longint'(i % 2);
+          datagram   = new_datagram(7, number + 1, short_beats());
+          line_edges(preempt_at, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          number += 2;
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -638,6 +676,24 @@ class tb_case;
       CaseLimitWrite: reached = model.down_events[0].size() == 2 && model.down_events[1].size() == 2;
       CaseOverflow: reached = b[MERGE_OVERFLOWS] > 0;
       CaseRoomEdge: reached = b[MERGE_OVERFLOWS] == 1 && b[MERGE_DELAYED] == 2;
+      CaseErroredTwin: begin
+        int unsigned counted;
+        int unsigned uncounted;
+
+        counted   = 0;
+        uncounted = 0;
+        foreach (model.frames[i]) begin
+          kw_merge_frame copy;
+
+          copy = model.frames[i];
+          if (copy.line != 1 || !copy.fcs_error || copy.cuts != 1 || copy.state != MERGE_DROPPED) begin
+            continue;
+          end
+          if (copy.received_drop) counted++;
+          else uncounted++;
+        end
+        reached = counted == 3 && uncounted == 3 && b[MERGE_DUPLICATES] == 3 && b[MERGE_CUTS] == 6;
+      end
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
       default: reached = 1;
     endcase

@@ -616,8 +616,7 @@ Tests
      - a held twin played after an errored first copy, ending good and errored; mark clearing;
        the state RAM word for word (``check_state``), ``no_loss``; the lead moving off a line
        whose copy ended errored, and off a line whose latest errored copy has a twin held in the
-       other line's buffer (lead rule 3). Known issue: the RTL of this branch does not follow lead
-       rule 3, so records, counters and the lead differ from the model
+       other line's buffer (lead rule 3)
    * - ``ab_fcs_single``
      - line B alone (``LINE_CTRL`` = 2) with errored frames, long messages, and load, add and
        increment rules on four instruments
@@ -625,8 +624,7 @@ Tests
    * - ``ab_error_burst``
      - line A leads and sends bursts of 5 to 14 errored long frames at the line rate
      - no overflow and no loss (``no_loss``), the lead moving to line B while line A's copies end
-       errored. Known issue: the RTL of this branch does not follow lead rule 3, so ``LINE_STATUS``
-       shows the lead on line A where the model has moved it to line B
+       errored
    * - ``ab_channels``
      - channels 0, 3 and 9 near 1,000,000, 2,000 and 2^32 - 20 (which wraps), with loss, copies
        older than the window, copies inside the window sent again, and a sequence reset of one
@@ -646,8 +644,7 @@ Tests
      - a limit written below the count sets ``DOWN`` at edge v, a limit of 0 leaves ``DOWN`` set,
        disabling a line clears its ``DOWN`` and enabling it restarts its count at v - 1, a first
        beat at the edge the count reaches the limit takes the line down for one edge
-       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear). Known issue: ``DOWN_A`` stays clear after the
-       first write
+       (``LINE_DOWN_B`` set, ``LINE_DOWN_A`` clear)
    * - ``ab_overflow``
      - one line sends 80-beat datagrams back to back while the other line's own datagrams of
        another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in
@@ -687,7 +684,7 @@ Tests
      - a first beat waits behind its line's waiting frame until that frame is dropped as already
        received; a preempted play whose errored last beat has arrived is dropped the edge after;
        a twin preempted at its errored last beat is dropped as already received the edge after
-       and counted in ``LINE_DUPLICATE``. Known issue: that drop is not counted
+       and counted in ``LINE_DUPLICATE``
    * - ``ab_rate``
      - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
        moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams
@@ -1533,8 +1530,8 @@ every number judged new, by mark position, for every channel at once, and
 ``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
 beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
 
-The table below comes from ``make formal`` with three jobs on a shared machine, which ran every
-proof of the project in 100 s.
+The table below comes from ``make formal FORMAL_JOBS=2`` on a machine shared with a layout and a
+gate-level run, which ran every proof of the project in 183 s.
 
 .. list-table:: Results of the arbiter proofs with ``make formal``
    :header-rows: 1
@@ -1547,23 +1544,15 @@ proof of the project in 100 s.
        reached
      - 1 s, 1 s
    * - ``arbiter``
-     - FAILED: counterexample of ``line_player_entry`` at step 3, the other 33 properties
-       undecided; 7 cover points reached
-     - 2 s, 35 s
+     - 34 properties proved (k-induction, depth 6), 7 cover points reached
+     - 16 s, 42 s
 
-``arbiter`` fails on this RTL because ``kw_arbiter_line`` can start to play a waiting frame at the
-edge at which it drops that frame, and then plays it from a released entry. The oldest waiting
-frame is chosen without the two drops of that edge that come from the line's enable and from
-the frame at the port reaching the longest size. The counterexample takes 3 cycles: with both
-lines enabled, a one-beat frame of line B passes and a frame of line A starts in the same cycle,
-so line A's frame waits; at the next edge the line enables are cleared while the stream is free,
-and line A's frame is released and starts to play at once. The same happens to a waiting frame
-whose 33rd beat arrives at the edge at which its play starts, with both lines enabled throughout
-(a separate cover run, with both lines enabled and a beat on each line in every cycle, reached it
-at step 34). Its entry can then be allocated to the next frame of its
-line while it plays. With both conditions added to the search for the oldest waiting frame in a
-copy of ``kw_arbiter_line``, all 34 properties of ``arbiter`` were proved (k-induction, depth 6)
-in 16 s and its cover task passed in 30 s. This is a known issue until the RTL is changed.
+``line_player_entry`` failed on an earlier RTL, which chose the oldest waiting frame without the
+two drops of that edge that come from the line's enable and from the frame at the port reaching
+the longest size. A play could then start from an entry released at the same edge, and the
+line's next frame could be given that entry while it played. The search now passes over both.
+Because the cut points free the checks of waiting copies, a frame is released as already
+received only while it waits or is preempted, so a freed check never releases the holder.
 
 The proofs leave out the following:
 

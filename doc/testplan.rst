@@ -684,7 +684,7 @@ Tests
      - a first beat waits behind its line's waiting frame until that frame is dropped as already
        received; a preempted play whose errored last beat has arrived is dropped the edge after;
        a twin preempted at its errored last beat is dropped as already received the edge after
-       and counted in ``LINE_DUPLICATE``. Known issue: that drop is not counted
+       and counted in ``LINE_DUPLICATE``
    * - ``ab_rate``
      - datagrams of eight 16-byte messages at the 25 Gb/s line rate on both lines, a skew that
        moves by up to 8 cycles per datagram towards a target drawn anew about every 150 datagrams
@@ -1530,8 +1530,8 @@ every number judged new, by mark position, for every channel at once, and
 ``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
 beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
 
-The table below comes from ``make formal`` with three jobs on a shared machine, which ran every
-proof of the project in 100 s.
+The table below comes from ``make formal FORMAL_JOBS=2`` on a machine shared with a layout and a
+gate-level run, which ran every proof of the project in 183 s.
 
 .. list-table:: Results of the arbiter proofs with ``make formal``
    :header-rows: 1
@@ -1544,23 +1544,15 @@ proof of the project in 100 s.
        reached
      - 1 s, 1 s
    * - ``arbiter``
-     - FAILED: counterexample of ``line_player_entry`` at step 3, the other 33 properties
-       undecided; 7 cover points reached
-     - 2 s, 35 s
+     - 34 properties proved (k-induction, depth 6), 7 cover points reached
+     - 16 s, 42 s
 
-``arbiter`` fails on this RTL because ``kw_arbiter_line`` can start to play a waiting frame at the
-edge at which it drops that frame, and then plays it from a released entry. The oldest waiting
-frame is chosen without the two drops of that edge that come from the line's enable and from
-the frame at the port reaching the longest size. The counterexample takes 3 cycles: with both
-lines enabled, a one-beat frame of line B passes and a frame of line A starts in the same cycle,
-so line A's frame waits; at the next edge the line enables are cleared while the stream is free,
-and line A's frame is released and starts to play at once. The same happens to a waiting frame
-whose 33rd beat arrives at the edge at which its play starts, with both lines enabled throughout
-(a separate cover run, with both lines enabled and a beat on each line in every cycle, reached it
-at step 34). Its entry can then be allocated to the next frame of its
-line while it plays. With both conditions added to the search for the oldest waiting frame in a
-copy of ``kw_arbiter_line``, all 34 properties of ``arbiter`` were proved (k-induction, depth 6)
-in 16 s and its cover task passed in 30 s. This is a known issue until the RTL is changed.
+``line_player_entry`` failed on an earlier RTL, which chose the oldest waiting frame without the
+two drops of that edge that come from the line's enable and from the frame at the port reaching
+the longest size. A play could then start from an entry released at the same edge, and the
+line's next frame could be given that entry while it played. The search now passes over both.
+Because the cut points free the checks of waiting copies, a frame is released as already
+received only while it waits or is preempted, so a freed check never releases the holder.
 
 The proofs leave out the following:
 

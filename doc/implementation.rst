@@ -237,12 +237,13 @@ largest fan-out of each unit at both builds and every driver that drives more lo
 build than its signal does at the layout build, all of them in ``<BUILD_DIR>/syn/fanout.md``. It
 fails on a unit without figures at either build and on any such driver.
 
-The table comes from ``make fanout`` on RTL 674f59d, after ``make synth-unit`` of every unit. The
-largest fan-out of ``kw_state`` at the shipped build is the same on RTL 8a632a9 (1,793 loads on
-``slot_i`` in ``make synth-unit UNIT=kw_state``), but its layout build was not synthesized again, so
-the rest of its row predates the pending-write buffer. The ``kw_ctx`` row predates the state
-retirement count of eb9bcf6. The target fails, because 26,361 drivers at
-the shipped build drive more loads than their signal does at the layout build.
+The table comes from ``make fanout`` on RTL 674f59d, after ``make synth-unit`` of every unit, and
+the target was not run again since. The ``kw_state`` row is of ``KW_CFG_PNR`` and predates the
+pending-write buffer. ``kw_state`` is now laid out at ``KW_CFG_PNR_STATE``, where ``slot_i`` drives
+449 loads against 1,793 at the shipped build (from the synthesis steps of ``make pnr`` and
+``make synth-unit``), so its row would no longer show 0 drivers over the layout build. The
+``kw_ctx`` row predates the state retirement count of eb9bcf6. The target fails, because 26,361
+drivers at the shipped build drive more loads than their signal does at the layout build.
 
 .. list-table:: ``make fanout``
    :header-rows: 1
@@ -384,12 +385,13 @@ Layout flow
 ``make pnr`` lays out each unit on its own with the stock ORFS flow, from one configuration
 (``syn/config.mk``) and one set of constraints (``syn/kw.sdc``). The whole block is far past 40,000
 cells at every build that the testbench runs (607,082 cells at ``KW_CFG_SMALL`` in ``make gls``), so
-it is laid out unit by unit. Six units use the layout build ``KW_CFG_PNR`` (8 trees,
-256 comparators and the shipped size of everything else). The six that pass 40,000 cells at that
-build (``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and ``kw_tree``)
-use the reduced layout build ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators, 64 instruments,
-4 types of 8 descriptors, 8 features and 2 feature lanes), which brings each of them under 40,000
-cells (see `Reduced layout build`_).
+it is laid out unit by unit. Five units use the layout build ``KW_CFG_PNR`` (8 trees,
+256 comparators and the shipped size of everything else). The seven that pass 40,000 cells at that
+build use a reduced layout build, which brings each of them under 40,000 cells (see `Reduced layout
+build`_). ``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and ``kw_tree``
+use ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators, 64 instruments, 4 types of 8 descriptors,
+8 features and 2 feature lanes), and ``kw_state`` uses ``KW_CFG_PNR_STATE`` (``KW_CFG_PNR`` with
+2 state words).
 
 Each unit is elaborated inside ``kw_top`` as for synthesis, then placed, given a clock tree and
 routed. ``syn/pnr/report.tcl`` checks the result with OpenRCX parasitics at both corners, against
@@ -438,9 +440,11 @@ the first pass).
      - Reason
    * - Utilization (``CORE_UTILIZATION``)
      - 40 by default, 20 for ``kw_msgsplit`` and ``kw_ctx``, 25 for ``kw_ingress``, ``kw_instcam``
-       and ``kw_extract``, 35 for ``kw_state``
+       and ``kw_extract``, 25 for ``kw_state``
      - A unit with many ports for its logic needs a die edge that holds every pin at the placer's
-       spacing. ``kw_instcam`` and ``kw_extract`` also need spare routing tracks, as below.
+       spacing. ``kw_instcam`` and ``kw_extract`` also need spare routing tracks, as below. At
+       ``KW_CFG_PNR_STATE`` the cells of ``kw_state`` take about 5,750 um2, and its columns of four
+       RAM tiles (140 um) set the core height, which 35% did not give.
    * - Placement density (``PLACE_DENSITY``) and global route layer adjustment
        (``KW_LAYER_ADJUSTMENT``, ``syn/pnr/fastroute.tcl``)
      - 0.60 and 0.25 by default, 0.45 and 0.40 for ``kw_instcam`` and ``kw_extract``
@@ -505,10 +509,12 @@ Cells include the buffers that the flow inserts, and area is that of cells and R
 names the RTL commit that it laid out and the hold clock uncertainty of ``syn/kw.sdc`` that it was
 signed off with. The rows at 50 ps are of RTL 674f59d and the earlier ``syn/kw.sdc``, which applied
 the setup uncertainty to hold as well, and the RTL of those units has not changed since. The rows at
-25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9. ``kw_state``
-has no finished layout at 25 ps (see `Layouts that miss`_). The detailed route of ``kw_extract``
-was stopped once in its second pass to free memory, and ``make pnr UNIT=kw_extract NUM_CORES=6
-PNR_RESUME=1`` ran it again from global route, so its time of stages leaves out the stopped route.
+25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the
+``kw_state`` row from commit 486ad58 (the same RTL, with the layout build ``KW_CFG_PNR_STATE`` and
+its utilization). Its first attempt at 25 ps did not finish (see `Layout attempts of kw_state`_).
+The detailed route of ``kw_extract`` was stopped once in its second pass to free memory, and
+``make pnr UNIT=kw_extract NUM_CORES=6 PNR_RESUME=1`` ran it again from global route, so its time of
+stages leaves out the stopped route.
 
 .. list-table:: ``make pnr UNIT=<unit>``
    :header-rows: 1
@@ -681,48 +687,56 @@ PNR_RESUME=1`` ran it again from global route, so its time of stages leaves out 
      - 117 min
      - 7.2 GB
      - pass
+   * - ``kw_state``
+     - ``KW_CFG_PNR_STATE``
+     - 8a632a9
+     - 25 ps
+     - 29,627
+     - 6,098
+     - +165.5
+     - +490.5
+     - +28.8
+     - +16.3
+     - 0
+     - 65 min
+     - 13.0 GB
+     - pass
 
 Time of stages is the sum of the stage logs. For ``kw_binner`` and ``kw_instcam`` it includes a
 detailed route that the kernel stopped for memory, after which ``make pnr PNR_RESUME=1`` continued
 from global route.
 
-At the fast corner the layouts at 25 ps end with 2.3 to 8.0 ps of hold slack and those at 50 ps
+At the fast corner the layouts at 25 ps end with 2.3 to 16.3 ps of hold slack and those at 50 ps
 with 4.6 to 18.4 ps. The hold repair stops at its margin with the global route parasitics, and the
 extracted parasitics of sign-off take part of that margin. With 25 ps of hold uncertainty the repair
 finds far fewer endpoints: ``kw_ctx``, ``kw_ingress``, ``kw_align`` and ``kw_extract`` needed no
 pass of the hold check after global route, where ``kw_ingress`` needed a change of floor and
-utilization at 50 ps.
+utilization at 50 ps. ``kw_state``, with its floor of 20 ps, needed two passes.
 No sign-off at 25 ps found a pin over the slew or capacitance limit.
 
-Layouts that miss
-~~~~~~~~~~~~~~~~~
+Layout attempts of kw_state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit gets two attempts, and a unit that still misses is listed with its best figure. The unit
-below has no finished layout at 25 ps.
+Every unit now has a passing layout, and each gets two attempts. ``kw_state`` passed at its
+second attempt at 25 ps.
 
-.. list-table::
-   :header-rows: 1
+The first attempt laid out RTL 8a632a9 at ``KW_CFG_PNR`` (``make pnr UNIT=kw_state
+NUM_CORES=4``). It repaired hold after global route in one pass over 3,980 endpoints in 48 minutes,
+from +0.9 ps to +29.9 ps, with +114.9 ps of setup. Its detailed route then stopped at 20% of its
+first pass with ``Error: out of memory``, at 20.6 GB, against the 20 GB cap that ``make pnr`` sets
+with ``SYNTH_MEMORY_KB``. Resumed from global route with a cap of 23.5 GB (``PNR_RESUME=1
+SYNTH_MEMORY_KB=23500000``), it stopped in the same way at 10% of its first pass, at 23.1 GB. At
+that build the unit had 88,132 cells after synthesis and 18,097 um2 of cells and macros after
+global route (11,359 um2 for the layout of an RTL before the pending-write buffer), because the
+buffer holds 16 rows of 512 bits in flops with a 16-to-1 multiplexer per state word.
 
-   * - Unit
-     - Attempts at 25 ps
-     - Best finished layout
-     - Attempts in detail
-   * - ``kw_state``
-     - 1, not finished
-     - none on the pending-write RTL. Of an RTL before 674f59d at 50 ps, hold at BC -5.0 ps
-       (total -33.9 ps), with 49 input pins over the slew limit
-     - The attempt on RTL 8a632a9 (``make pnr UNIT=kw_state NUM_CORES=4``) repaired hold after
-       global route in one pass over 3,980 endpoints in 48 minutes, from +0.9 ps to +29.9 ps, with
-       +114.9 ps of setup. Its detailed route then stopped at 20% of its first pass with
-       ``Error: out of memory``, at 20.6 GB, against the 20 GB cap that ``make pnr`` sets with
-       ``SYNTH_MEMORY_KB``. Resumed from global route with a cap of 23.5 GB (``PNR_RESUME=1
-       SYNTH_MEMORY_KB=23500000``), it stopped in the same way at 10% of its first pass, at 23.1 GB.
-       The unit now has 18,097 um2 of cells and macros at 37% utilization after global route,
-       against 11,359 um2 for the layout of the earlier RTL, because the pending-write buffer holds
-       16 rows of 512 bits in flops, so it needs more memory than this 23 GB machine has at 4
-       threads. Two attempts on RTL 674f59d at 50 ps did not finish either, and the
-       second of them repaired hold after global route in two passes and 123 minutes before its
-       detailed route was stopped.
+The second attempt laid out the same RTL at ``KW_CFG_PNR_STATE`` (``make pnr UNIT=kw_state
+NUM_CORES=6``), after the first try at that build stopped at macro placement because the columns of
+RAM tiles did not fit a core at 35% utilization. It passed in 65 minutes at up to 13.0 GB (see
+`Layout results`_). The hold check after global route took two passes (1,309 endpoints, then
++29.8 ps), and the detailed route ended with 0 violations after 4 passes. Two attempts on RTL
+674f59d at 50 ps did not finish either, and the second of them repaired hold after global route in
+two passes and 123 minutes before its detailed route was stopped.
 
 Reduced layout build
 ~~~~~~~~~~~~~~~~~~~~
@@ -738,6 +752,15 @@ come from trial syntheses with ``scripts/orfs.sh synth`` and from the synthesis 
 At the reduced build the carry-save sum of ``kw_tree`` and the context select of ``kw_node`` are
 far smaller than at the shipped size, so their layout says little about stage edges E7 and E8,
 which rest on the synthesis figures.
+
+``KW_CFG_PNR_STATE`` keeps every size of ``KW_CFG_PNR`` but the state words, 2 instead of 8, which
+takes ``kw_state`` from 88,132 to 26,262 cells in the synthesis step of ``make pnr``. Each state word
+has its own head pointer copy, write row multiplexer, forwarding select and RAM columns, so the
+layout keeps every path of the unit and the load of each of those registers (the head pointer
+copies drive 1,186 and 1,025 loads, against 1,025 to 1,184 at the shipped size). The ports that fan
+out to every word do not keep their load: ``slot_i`` and ``readback_i`` drive 449 and 448 loads at
+this build against 1,793 and 1,792 at the shipped size, and those nets are timed only before
+placement, by ``make synth-unit UNIT=kw_state``.
 
 .. list-table:: ORFS synthesis cell counts
    :header-rows: 1

@@ -49,7 +49,7 @@ same checks as CI.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `elab`, `test`, `formal`, `coverage-ci` and `mutants`, as CI runs them |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, both layout builds and the proof build |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, the three layout builds and the proof build |
 | `make elab` | Yosys elaboration of the shipped build, which fails on a latch, a loop inside a module, or an undriven or multiply driven net |
 | `make test` | every unit testbench and every top-level test of `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
@@ -73,8 +73,9 @@ one value of it. Only `KW_CFG` ships.
 | Build | Sizes that differ from the shipped build | Used by |
 |---|---|---|
 | `KW_CFG` | none | `make elab`, `make test`, `make targets`, `make synth` |
-| `KW_CFG_PNR` | 8 trees, 256 comparators | `make pnr` of `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_state`, `kw_csr` and `kw_align` |
+| `KW_CFG_PNR` | 8 trees, 256 comparators | `make pnr` of `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr` and `kw_align` |
 | `KW_CFG_PNR_REDUCED` | 1 tree, 32 comparators, 64 instruments, 4 types of 8 descriptors, 8 features, 2 feature lanes | `make pnr` of the six units past 40,000 cells at `KW_CFG_PNR` (`kw_extract`, `kw_instcam`, `kw_feature`, `kw_binner`, `kw_node`, `kw_tree`) |
+| `KW_CFG_PNR_STATE` | 8 trees, 256 comparators, 2 state words | `make pnr` of `kw_state`, which passes 40,000 cells at `KW_CFG_PNR` |
 | `KW_CFG_SMALL` | 2 trees, 64 comparators | `make coverage`, `make coverage-ci`, `make mutants`, `make gls` |
 | `KW_CFG_FORMAL` | 2 trees of depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one filter entry, a log FIFO of 2 | `make formal` |
 
@@ -156,7 +157,9 @@ and cells include inserted buffers. Each row names the RTL commit that it laid o
 clock uncertainty of `syn/kw.sdc` that it was signed off with. The rows at 50 ps were signed off
 with the earlier `syn/kw.sdc`, which applied the whole setup uncertainty to hold as well, and the
 RTL and port loads of those units have not changed since. The rows at 25 ps were laid out from
-commit 2ee5bea, whose RTL of these units is that of 8a632a9.
+commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the `kw_state` row from commit
+486ad58 (the same RTL at its own layout build). The first attempt on `kw_state` at 25 ps, at
+`KW_CFG_PNR`, ran out of memory in its detailed route.
 
 | Unit | Build | RTL | Hold uncertainty (ps) | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---|
@@ -171,7 +174,7 @@ commit 2ee5bea, whose RTL of these units is that of 8a632a9.
 | `kw_ingress` | `KW_CFG_PNR` | 2ee5bea | 25 | 12,270 | +298.4 | +876.7 | +13.0 | +2.3 | 0 | pass |
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
-| `kw_state` | `KW_CFG_PNR` | 8a632a9 | 25 | | | | | | | not finished: global route left +29.9 ps of hold and +114.9 ps of setup, and the detailed route ran out of memory twice (20.6 and 23.1 GB) |
+| `kw_state` | `KW_CFG_PNR_STATE` | 8a632a9 | 25 | 29,627 | +165.5 | +490.5 | +28.8 | +16.3 | 0 | pass |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
@@ -180,13 +183,12 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| `make pnr` not clean | `kw_state` has no finished layout (its detailed route at `KW_CFG_PNR` stopped out of memory at 20.6 GB and, resumed, at 23.1 GB) |
 | Figures of earlier RTL | The gate-level figures, the seven layout rows at 50 ps and the synthesis rows of every unit but `kw_state` are of RTL 674f59d, and of those units only `kw_ctx` has changed since, whose synthesis was not run again. |
 | CI time not measured for release | `.ci/run` of this RTL ran only on an 8-core machine shared with layouts and simulations, and no 2-core run was made. |
-| Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors or lanes, which the reduced layout build shrinks, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
+| Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
-| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them, and the last finished layout of `kw_state`, of an RTL before 674f59d, has 49 input pins over the slew limit behind an `INVx1` port driver. |
+| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the twelve layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Second feed not in this version | The second line with A/B arbitration is later work, and of that work only the pending-write buffer of `kw_state` is here, because it also applies to one line. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |

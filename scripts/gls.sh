@@ -184,7 +184,7 @@ mkdir -p "$work/sim"
 /usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
-  +define+KW_BUILD="$build" +define+KW_RAM_MACRO +incdir+rtl --top-module tb_top \
+  +define+KW_BUILD="$build" +define+KW_RAM_MACRO +define+KW_NETLIST +incdir+rtl --top-module tb_top \
   -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \
   -f "$work/tb_gate.f" >"$work/sim/build.log" 2>&1 || {
   grep -E '^%Error|error:' "$work/sim/build.log" | head -20 || true

@@ -1,11 +1,19 @@
 // State commit tests
 
   // Read the state words of instrument i from the state RAM; an entry that is not valid reads as zero
+`ifdef KW_NETLIST
+  // The gate-level netlist keeps neither the RAM array nor the valid flags by name
+  function automatic void backdoor_state(int unsigned i, output bit [63:0] words[StateWords]);
+    words = '{default: '0};
+    $fatal(1, "backdoor_state: instrument %0d, the state RAM cannot be read in the netlist", i);
+  endfunction
+`else
   function automatic void backdoor_state(int unsigned i, output bit [63:0] words[StateWords]);
     bit [64*StateWords-1:0] row = dut.u_state.u_state_ram.memory[i];
     bit valid = dut.u_state.entry_valid_q[i];
     for (int w = 0; w < StateWords; w++) words[w] = valid ? row[64*w+:64] : '0;
   endfunction
+`endif
 
   // Compare every instrument's state words with a second model run over the frames sent, so that
   // a state difference is reported ahead of the records it changes

@@ -40,10 +40,10 @@ Synthesis results
 The figures come from ``make synth-unit UNIT=<unit>`` (lines ``synth: worst setup slack`` and
 ``synth: <n> flops``), one unit at a time with ``NUM_CORES=2`` on a machine shared with layouts and
 simulations. Each row names the RTL commit that it synthesized. Synthesis is timed for setup only,
-so the hold uncertainty of ``syn/kw.sdc`` does not enter these figures. The ``kw_ingress`` row
-predates the load of ``frame_o``, which now includes ``kw_state`` (11.6 fF instead of 3.6 fF), and
-the ``kw_ctx`` row predates its RTL of eb9bcf6. ``make synth-unit UNIT=kw_front`` was not run on RTL
-674f59d or later.
+so the hold uncertainty of ``syn/kw.sdc`` does not enter these figures. The ``kw_ingress`` and
+``kw_ctx`` rows come from commit 5321adb (RTL 8a632a9), on a machine shared with simulation builds,
+and ``kw_ingress`` gave the same figures there as on RTL 674f59d. ``make synth-unit UNIT=kw_front``
+was not run on RTL 674f59d or later.
 
 .. list-table:: ``make synth-unit UNIT=<unit>`` at the shipped size
    :header-rows: 1
@@ -56,12 +56,12 @@ the ``kw_ctx`` row predates its RTL of eb9bcf6. ``make synth-unit UNIT=kw_front`
      - Worst setup slack (ps)
      - Note
    * - ``kw_ingress``
-     - 674f59d
+     - 8a632a9
      - 7,742
      - 2,097
      - 1,356
      - +524.9
-     - ``frame_o`` loaded with 3.6 fF
+     -
    * - ``kw_msgsplit``
      - 674f59d
      - 2,550
@@ -126,12 +126,12 @@ the ``kw_ctx`` row predates its RTL of eb9bcf6. ``make synth-unit UNIT=kw_front`
      - +711.5
      -
    * - ``kw_ctx``
-     - 674f59d
-     - 4,903
-     - 544
-     - 690
-     - +1,666.1
-     - before the state retirement count of eb9bcf6
+     - 8a632a9
+     - 4,961
+     - 560
+     - 698
+     - +1,451.6
+     -
    * - ``kw_csr``
      - 674f59d
      - 16,082
@@ -150,7 +150,8 @@ Stage edges
 
 The table gives, for each stage edge, the worst setup slack of the paths that end there, from the
 same ``make synth-unit`` runs (``scripts/synth_table.py`` over all twelve units). The ``kw_state``
-figures are of RTL 8a632a9, with the head pointer copies, and the others of RTL 674f59d.
+figures are of RTL 8a632a9, with the head pointer copies, those of ``kw_ingress`` and ``kw_ctx`` of
+RTL 8a632a9 as well, and the others of RTL 674f59d.
 
 .. list-table:: Worst setup slack per stage edge
    :header-rows: 1
@@ -365,16 +366,19 @@ Gate-level netlist
 The whole block is synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so
 synthesis merges the register copies there, which changes no function.
 
-Its last run was on RTL 674f59d and its testbench. The netlist had 607,082 cells, 58,786 flops and
-20 RAM tiles, with +582.3 ps of setup slack before placement at the slow corner. Both tests passed,
-with every record compared bit for bit at L = 10 and spread 0 (762 records of 929 messages in
-``random``). In Icarus 11 of the 14 valid, ready and response bits are unknown before reset. All 14
-are known and at their specified values from the fall of ``rst_n`` through 200 idle cycles after
-its rise, with the data inputs at zero and again unknown. The run took 35 minutes of synthesis,
-11 minutes of flattening and 35 minutes of Verilator build, at up to 7.2 GB, on a machine shared
-with layouts and a CI run. At ``KW_CFG_PNR`` the whole block would be about 1.2 million cells (an
-estimate from the unit synthesis figures), and its flattening and Verilator build would not fit a
-23 GB machine.
+Its last run was on commit 5321adb (RTL 8a632a9 with the layout build of ``kw_state``). The netlist
+had 658,747 cells, 66,829 flops and 20 RAM tiles, with +603.6 ps of setup slack before placement at
+the slow corner. Both tests passed, with every record compared bit for bit at L = 10 and spread 0
+(762 records of 929 messages in ``random``). In Icarus 11 of the 14 valid, ready and response bits
+are unknown before reset. All 14 are known and at their specified values from the fall of ``rst_n``
+through 200 idle cycles after its rise, with the data inputs at zero and again unknown. Synthesis
+took 1,955 s at up to 2.4 GB, flattening 225 s at 8.0 GB, the Icarus build 49 s at 6.4 GB and the
+Verilator build 799 s at 8.2 GB, on a machine shared with a layout and simulation builds. The first
+try at flattening was stopped by the kernel for memory while a detailed route ran beside it. The testbench reads the state
+RAM by name only in the state tests, so ``scripts/gls.sh`` defines ``KW_NETLIST``, under which that
+read stops the test with a message. At ``KW_CFG_PNR`` the whole block would be about 1.2 million
+cells (an estimate from the unit synthesis figures), and its flattening and Verilator build would
+not fit a 23 GB machine.
 
 Layout
 ------

@@ -62,7 +62,7 @@ same checks as CI.
 | `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at its layout build |
 | `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, `smoke` and `random` seed 1 on its netlist in Verilator, and a reset from unknown state in Icarus |
 
-The last five targets are not part of CI. `make gls` needs about 14 GB of free memory. You can
+The last five targets are not part of CI. `make gls` needs about 9 GB of free memory. You can
 build the top-level testbench at another build of the configuration struct with `SIM_BUILD`, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
 faster than the shipped size.
@@ -81,35 +81,34 @@ one value of it. Only `KW_CFG` ships.
 
 ## Release status
 
-This version is not release 1.0. `kw_state` has no finished layout with the current constraints,
-and the gate-level check and the CI times on an idle machine have not been
-measured on the current RTL. Every feature of the requirements is in RTL and tested at the top
-level. Since commit 674f59d only `kw_state` (the pending-write buffer, and since 8a632a9 one copy of
-its head pointer per state word), `kw_ctx` (a message retires when its state update is written or
-discarded) and their wiring in `kw_top` have changed. `syn/kw.sdc` gives hold a clock uncertainty of
-25 ps of its own, and setup keeps 50 ps.
+This version is release 1.0, the single-line block. Its RTL is that of commit 5321adb. The units
+are those of RTL 8a632a9 (the pending-write buffer of `kw_state`, with one copy of its head pointer
+per state word), and the later commits add only the layout build `KW_CFG_PNR_STATE` to
+`rtl/kw_pkg.sv`. `syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps
+50 ps. The second line with A/B arbitration is later work and is not in this version.
 
 | Release criterion | Checked by | Status |
 |---|---|---|
-| Every feature in RTL and tested at the top level | `make test` | met on RTL 8a632a9 (the second feed is later work) |
-| Lint, elaboration, tests, proofs, CI coverage and mutants pass | `.ci/run` | pass on RTL 8a632a9 (commit 8812690) |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on an otherwise idle machine | not measured on the pending-write RTL (see Results) |
-| The four targets at their full figures | `make targets` | all four pass on RTL 8a632a9 |
-| 90% of lines and branches and every cover point with every test | `make coverage` | pass on RTL 8a632a9 |
+| Every feature in RTL and tested at the top level | `make test` | met (the second feed is later work) |
+| Lint, elaboration, tests, proofs, CI coverage and mutants pass | `.ci/run` | pass |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on an otherwise idle machine | met, 18.1 minutes on 8 cores and 51.2 minutes on 2 |
+| The four targets at their full figures | `make targets` | all four pass |
+| 90% of lines and branches and every cover point with every test | `make coverage` | pass |
 | The full-size design synthesized and timed | `make synth` | every stage edge positive, `kw_instcam` misses its side of one crossing before placement |
-| Every unit routed with no violation and no negative slack at both corners | `make pnr` | eleven units pass, `kw_state` has no finished layout at 25 ps of hold uncertainty |
-| The netlist passes a top-level test and leaves reset with known control outputs | `make gls` | pass on RTL 674f59d, not run on the pending-write RTL |
+| Every unit routed with no violation and no negative slack at both corners | `make pnr` | all twelve units pass, seven of them with rows signed off at 50 ps of hold uncertainty whose RTL and port loads have not changed |
+| The netlist passes a top-level test and leaves reset with known control outputs | `make gls` | pass |
 | No known data corruption or hang | Known issues | none listed |
 
 ## Results
 
-Each figure names the make target and the log line that measured it, and the RTL commit. The test
-figures of RTL 8a632a9 come from the `make test` step of `.ci/run` on a clean clone of commit
-8812690 (RTL 8a632a9 and the current testbench), which passed every unit testbench and all 56
+Each figure names the make target and the log line that measured it, and the RTL commit. The test,
+proof, CI coverage and mutant figures come from `.ci/run` on a clean clone of commit 5321adb with an
+empty `HOME`, on an otherwise idle 8-core machine, which passed every unit testbench and all 56
 top-level tests of the list (60 in all). The targets ran with `make targets` on the full-size
-binary of commit 77b1463 (the same RTL, before the last change to `fcs_state_cam`). Every checked
-run ends with seven lines that begin with `[tb] traffic:` (or the test's name), as the test plan
-describes.
+binary of commit 77b1463 and the whole coverage list on commit 8812690. Both have the RTL of
+8a632a9, and the testbench has changed since only in the state backdoor for the gate-level build.
+Every checked run ends with seven lines that begin with `[tb] traffic:` (or the test's name), as
+the test plan describes.
 
 | Target (requirement) | Measured by, log line | RTL | Figure |
 |---|---|---|---|
@@ -118,13 +117,13 @@ describes.
 | No message lost or late with back-to-back 16-byte messages for 100,000 beats | `make targets` (`rate`), lines `records checked`, `without a record` and `latency L` | 8a632a9 | 100,001 beats, 72,728 messages, 72,728 records checked, 0 lost, L = 10, spread 0 |
 | 1,000 swaps under full load lose no message | `make targets` (`swap_under_load`), lines `swaps`, `records checked` and `latency L` | 8a632a9 | 1,001 swapped (1,000 plus the first load), 21 to a fresh model, 980 rollbacks, 993,408 records checked of 993,408 messages, 0 lost, records in both contexts (351,070 and 642,338), L = 10, spread 0, in 1,671 s |
 | Retract exactly 4 cycles after the errored last beat | `make targets` (`retract`), line `records` | 8a632a9 | 69 retracts, all 69 checked at E + 4 |
-| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 8a632a9 | lines 100% (834 of 834), branches 100% (589 of 589), 132 of 132 bins |
+| 90% of RTL lines and branches, every cover point of the test plan | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 8a632a9 (commit 5321adb) | lines 100% (834 of 834), branches 100% (589 of 589), 132 of 132 bins |
 | The same with every top-level test | `make coverage` at `KW_CFG_SMALL`, lines `total` and `coverage: the tests of dv/coverage/ci_tests.txt reach` | 8a632a9 | 834 of 834 lines, 589 of 589 branches, 132 of 132 bins, and the CI list reached all 1,073 points that the whole list reached |
-| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, lines `formal: <proof> <property>` | 8a632a9 | 90 of 90 properties by k-induction, 15 of 15 cover points |
-| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, line `mutants: <n> equivalent, <n> killed` | 8a632a9 | 34 rows, 33 killed, 1 proved equivalent, none waived |
-| The full-size design synthesized and timed | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | 674f59d, `kw_state` 8a632a9 | every stage edge E0 to E10 positive, from +181.5 ps (`kw_state`, E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` (-127.2 ps) meets its budgets |
-| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL`, lines `reset: data inputs` and `passed on the netlist of` | 674f59d | `smoke` and `random` seed 1 pass on the netlist of 607,082 cells, and all 14 control outputs are known through reset |
-| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | 8a632a9 | 1,363 s on 8 cores shared with a layout of `kw_state` and simulation builds, so not a release figure, and no 2-core run |
+| Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, lines `formal: <proof> <property>` | 8a632a9 (commit 5321adb) | 90 of 90 properties by k-induction, 15 of 15 cover points |
+| 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, line `mutants: <n> equivalent, <n> killed` | 8a632a9 (commit 5321adb) | 34 rows, 33 killed, 1 proved equivalent, none waived |
+| The full-size design synthesized and timed | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | 674f59d, and 8a632a9 for `kw_state`, `kw_ingress` and `kw_ctx` | every stage edge E0 to E10 positive, from +181.5 ps (`kw_state`, E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` (-127.2 ps) meets its budgets |
+| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL`, lines `reset: data inputs` and `passed on the netlist of` | 8a632a9 (commit 5321adb) | `smoke` and `random` seed 1 pass on the netlist of 658,747 cells, and all 14 control outputs are known through reset |
+| CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` on an otherwise idle machine, line `finished with status 0` | 8a632a9 (commit 5321adb) | 1,087 s on 8 cores, 3,072 s on 2 cores (`taskset -c 0,1`) |
 
 Notes on the figures:
 
@@ -134,7 +133,7 @@ Notes on the figures:
   shared with layouts (`random` seed 4 gave 763 records of 914 messages with 4 retracts, all at
   L = 10 and spread 0).
 - Coverage. The CI list holds 13 tests, with 70 points excluded, each with a reason, and all
-  132 bins of the 18 covergroups hit. `make coverage` ran on commit 8812690.
+  132 bins of the 18 covergroups hit.
 - Proofs. Every assumption of the pipeline and context proofs is proved by another proof, except
   the trigger end of `messages` (see Known issues). The copies of the CAM commit are assumed equal
   to the commit in the pipeline and link proofs, which the context proof proves.
@@ -142,10 +141,11 @@ Notes on the figures:
   `kw_state.sv` and `kw_state_pending.sv`, and `fcs_state` kills all four. The test plan gives the
   history of the table.
 - Gate level. `random` seed 1 gave 762 records of 929 messages at L = 10 and spread 0. Synthesis
-  took 2,113 s and the Verilator build 2,088 s, at up to 7.2 GB.
-- CI time. In the run on commit 8812690 the full-size testbench build took 431 s, the proofs 71 s,
-  the coverage build 93 s and its tests 57 s, and the mutants 249 s. RTL 674f59d passed in 1,064 s
-  on an otherwise idle 8-core machine, and an earlier RTL in 3,522 s on 2 cores.
+  took 1,955 s and the Verilator build 799 s, at up to 8.2 GB.
+- CI time. In the 8-core run the full-size testbench build took 262 s, the proofs 72 s, the
+  coverage build 82 s and its tests 46 s, and the mutants 238 s. On 2 cores the testbench build
+  took 999 s, the proofs 134 s, the coverage build 199 s and its tests 103 s, and the mutants
+  621 s.
 
 ### Layout
 
@@ -183,8 +183,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| Figures of earlier RTL | The gate-level figures, the seven layout rows at 50 ps and the synthesis rows of every unit but `kw_state` are of RTL 674f59d, and of those units only `kw_ctx` has changed since, whose synthesis was not run again. |
-| CI time not measured for release | `.ci/run` of this RTL ran only on an 8-core machine shared with layouts and simulations, and no 2-core run was made. |
+| Figures of earlier RTL | The seven layout rows at 50 ps and the synthesis rows of nine units are of RTL 674f59d, and the RTL of those units has not changed since. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |

@@ -21,9 +21,13 @@ GUARDED_RESULTS = Path("dv/mutants/results_guarded.tsv")
 NPROC = 2
 FILE_LIST = Path("rtl/kw_top.f")
 
-# Files of the twelve units; wrappers, the package and the top level are not drawn from
+# Files of the thirteen units; wrappers, the package and the top level are not drawn from
 UNIT_FILES = {
     "kw_ingress.sv": "random",
+    "kw_arbiter.sv": "ab_loss",
+    "kw_arbiter_line.sv": "ab_loss",
+    "kw_arbiter_sequence.sv": "ab_channels",
+    "kw_arbiter_window.sv": "ab_channels",
     "kw_msgsplit.sv": "random",
     "kw_extract.sv": "random",
     "kw_extract_table.sv": "random",

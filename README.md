@@ -1,25 +1,33 @@
 # Kawau-GBDT
 
 Kawau-GBDT is a tick-to-trade engine in SystemVerilog for a 25GbE trading ASIC. It sits between
-the MAC (128-bit AXI4-Stream) and the order-entry logic, splits UDP datagrams into messages,
+one or two MACs (128-bit AXI4-Stream, lines A and B of an A/B feed) and the order-entry logic,
+merges the two lines into one stream of datagrams, splits UDP datagrams into messages,
 extracts their fields, looks each instrument up in a 256-entry CAM, keeps per-instrument state and
 scores every message with an ensemble of 32 trees of depth six. Each record leaves exactly
 L = 10 cycles after the beat that completes the message's trigger field. The target clock is
 360 MHz on ASAP7.
 
 ```
-            +-----------+   +-------------+   +------------+   +------------+   +-----------+   +---------+   +---------+   +----------+
- s_axis --->| kw_ingress|-->| kw_msgsplit |-->| kw_extract |-->| kw_feature |-->| kw_binner |-->| kw_node |-->| kw_tree |-->| kw_align |--> m_dec
-  (MAC)     +-----------+   +-------------+   +------------+   +------------+   +-----------+   +---------+   +---------+   +----------+--> m_log
-                                                    |                ^ state words                                  ^ thresholds
-                                                    +--> kw_instcam --> kw_state -----------------------------------+
- s_axil --->  kw_csr  <-->  kw_ctx  --- shadow writes, scan and readback ---> every unit that holds model configuration
+ s_axis   (line A) --> kw_ingress --+
+                                    +--> kw_arbiter --> kw_msgsplit --> kw_extract --> kw_feature --> kw_binner --> kw_node --> kw_tree --> kw_align --> m_dec, m_log
+ s_axis_b (line B) --> kw_ingress --+                                        |              ^ state words                          ^ thresholds
+                                                                             |              +--------------------------------------+
+                                                                             +--> kw_instcam --> kw_state --+
+ s_axil --> kw_csr <--> kw_ctx --- shadow writes, scan and readback ---> every unit that holds model configuration
 ```
 
 ## Features
 
 - Ethernet II with one optional 802.1Q tag, IPv4 with options and header checksum, UDP, and a
   16-entry port and group filter. The MAC is never stalled.
+- A second line on `s_axis_b` with A/B arbitration. A window of 64 sequence numbers per filter
+  entry picks the first good copy of every datagram for one merged stream and drops duplicates,
+  stale copies and copies that the other line cut. Each line has a buffer of 256 beats and
+  4 frames in RAM, the lead follows the line whose copies arrive first, and an idle timer per line
+  raises a line-down interrupt. With line B disabled, as after reset, the block behaves as the
+  single-line engine, cycle for cycle. A frame that waits behind the other line's frame leaves
+  L plus its wait (see Known issues).
 - Up to 8 messages per datagram, delineated by a configurable length field, with a 16-byte minimum.
 - 16 message types of up to 16 field descriptors each, 4 fields and 8 features per beat.
 - A 256-entry bitmapped CAM on a 64-bit key, and 8 state words of 64 bits per instrument in RAM
@@ -81,13 +89,14 @@ one value of it. Only `KW_CFG` ships.
 
 ## Release status
 
-This version is release 1.0, the single-line block. Its RTL is that of commit 5321adb. The units
-are those of RTL 8a632a9 (the pending-write buffer of `kw_state`, with one copy of its head pointer
-per state word), and the later commits add only the layout build `KW_CFG_PNR_STATE` to
-`rtl/kw_pkg.sv`. `syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps
-50 ps. The second line with A/B arbitration is later work and is not in this version.
+Release 1.0 is commit 45268c1 (tag `v1.0`), the single-line block, with the RTL of commit 5321adb.
+This version adds the second line with A/B arbitration to it and is not a release. The second line
+adds `kw_arbiter` and changes `kw_top`, `kw_ingress`, `kw_msgsplit`, `kw_csr` and `kw_pkg`. The
+table below and the figures under Results are those of release 1.0. Of its checks only `.ci/run`
+has run on this version, and the second line has its own results below (see Second line).
+`syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps 50 ps.
 
-| Release criterion | Checked by | Status |
+| Release criterion (release 1.0) | Checked by | Status |
 |---|---|---|
 | Every feature in RTL and tested at the top level | `make test` | met (the second feed is later work) |
 | Lint, elaboration, tests, proofs, CI coverage and mutants pass | `.ci/run` | pass |
@@ -147,6 +156,20 @@ Notes on the figures:
   took 999 s, the proofs 134 s, the coverage build 199 s and its tests 103 s, and the mutants
   621 s.
 
+### Second line
+
+These figures are of this version, at the build that each row names. The A/B tests drive both
+ports from scapy frames of both lines and check the merged stream, every record, log copy and
+counter against a cycle-level merge model in front of the transaction-level model.
+
+| Check | Measured by, log line | Figure |
+|---|---|---|
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | CIAB |
+| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | ABSEEDS |
+| Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
+| Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | MUTROWS |
+| `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on the RTL before the last change to `kw_arbiter_line` |
+
 ### Layout
 
 `make pnr` lays out each unit on its own at its layout build and signs it off at the slow (WC) and
@@ -189,7 +212,10 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the twelve layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
-| Second feed not in this version | The second line with A/B arbitration is later work, and of that work only the pending-write buffer of `kw_state` is here, because it also applies to one line. |
+| Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L. |
+| Second line not signed off | `make pnr UNIT=kw_arbiter`, `make gls` with both lines, `make synth-unit` of the changed `kw_ingress` and `make targets` (`ab_rate` at 100,000 beats per line) at the shipped size, and `make coverage` of the whole list have not been run on this version. |
+| Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the `arbiter` proof's buffer holds one frame, so two waiting frames of a line are reached only in simulation. |
+| Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |
 | Mutant row 37 | Only the assertion `a_one_forward` in `fcs_state` kills it, and with assertions off only the `kw_state` unit testbench shows the wrong forwarded words. |
 | Live writes against the frame end | `live_edges` places its writes against the end of a message, so the live-table timing rules that use the frame end are checked only where the two ends coincide. |

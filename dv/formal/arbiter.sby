@@ -1,8 +1,8 @@
 # Merged stream of kw_arbiter and the window inputs that it drives. The prove task is a
 # k-induction at depth 6 from reset, not a bounded proof, so it covers runs of any length. The
-# cut points free the verdicts of kw_arbiter_window, its checks of waiting copies, the lead and the
-# play order between the lines; arbiter_window.sby proves the window behind them. The cover task
-# reaches the last beat of a played 32-beat frame at step 35.
+# cut points free the verdicts of kw_arbiter_window, its checks of waiting copies and the lead,
+# which also sets the play order between the lines; arbiter_window.sby proves the window behind
+# them. The cover task reaches the last beat of a played 32-beat frame at step 35.
 
 [tasks]
 prove
@@ -23,7 +23,7 @@ read_slang -I rtl rtl/kw_pkg.sv rtl/kw_ram_1r1w.sv rtl/kw_count_ones.sv rtl/kw_a
 hierarchy -top kw_fv_arbiter
 proc
 flatten
-cutpoint w:u_arbiter.verdict_new w:u_arbiter.verdict_duplicate w:u_arbiter.verdict_stale w:u_arbiter.check_duplicate w:u_arbiter.check_stale w:u_arbiter.lead_q w:u_arbiter.a_older
+cutpoint w:u_arbiter.verdict_new w:u_arbiter.verdict_duplicate w:u_arbiter.verdict_stale w:u_arbiter.check_duplicate w:u_arbiter.check_stale w:u_arbiter.lead_q
 opt_clean
 prep -top kw_fv_arbiter
 

@@ -172,6 +172,9 @@ prediction against what the specification promises for the stimulus, through fee
 * ``no_wait_fromN`` and ``no_wait_toN``: no copy accepted from a first beat in that stretch of the
   stimulus waited. The stretches are identical lines with a settled lead.
 * ``expect_overflow``: at least one frame found its buffer full and one reached its 97th beat.
+* ``expect_overlong``: dual-line frames of more than 96 beats were accepted after passing through,
+  accepted after a play and dropped while waiting, each once alone and once with a twin on the
+  other line, and every accepted one ended at its 96th merged beat.
 * ``check_state``: the state RAM is compared word for word with a model run over the accepted
   copies, as in ``fcs_state``.
 
@@ -651,6 +654,16 @@ Tests
        turn; then a frame of more than 96 beats on each line alone
      - ``OVERFLOW`` at a first beat for frame places and for beats, and at the 97th beat, on both
        lines (``expect_overflow``); delayed plays of the frames that were kept
+   * - ``ab_overlong``
+     - with each line in turn leading, frames of 100 to 130 beats with eight messages: one on the
+       leading line alone, and with a twin on the other line starting 1 edge earlier, in the same
+       edge, and 1, 4 and 9 edges later; one on the other line behind a 30-beat frame, alone and
+       with a twin on the leading line at the end of that frame or 30 edges later; one on the other
+       line 0, 1 and 2 edges after a 96-beat frame
+     - the cut after the 96th merged beat with the FCS-error flag (retract, suppressed outcomes,
+       discarded updates, cleared mark, so a waiting twin is judged new when played), the drop of
+       a waiting frame at its 97th beat and at a play due at that edge, ``OVERFLOW`` once per frame
+       (``expect_overlong``)
    * - ``ab_enable``
      - line A alone; line B enabled, line A disabled, both enabled and line B disabled, each write
        in the middle of a frame on both lines

@@ -1930,6 +1930,73 @@ def gen_ab_overflow(rng):
     return feed, stim
 
 
+def gen_ab_overlong(rng):
+    """Dual-line frames of more than 96 beats, on each line in turn as the leading line: one that
+    passes through and one that waits behind the other line's frame, each alone and with a twin."""
+    feed, stim, prof, lines = ab_feed(rng, update_ops=0x16)
+    feed.options["expect_overlong"] = 1
+    edge = EdgePlacer(lines)
+
+    def long_frame():
+        return edge.sized(rng.randrange(100, 131), count=8)
+
+    for lead in (0, 1):
+        other = 1 - lead
+
+        def block():
+            # A datagram on the leading line alone that ends good gives it the lead
+            t = edge.block()
+            edge.put(lead, t, edge.sized(6))
+            return t + 60
+
+        # Passing through on the leading line, alone
+        u = block()
+        edge.put(lead, u, long_frame())
+
+        # Passing through with a twin on the other line, which starts one edge earlier and is
+        # preempted, starts in the same edge, or starts later and waits. The twin reaches its
+        # 97th beat waiting (skew -1, 0), at the edge of its play (1), or playing (4, 9).
+        for skew in (-1, 0, 1, 4, 9):
+            u = block()
+            twin = long_frame()
+            edge.put(lead, u, twin)
+            edge.put(other, u + skew, twin)
+
+        # Waiting alone behind a 30-beat frame of the leading line, then played and cut
+        u = block()
+        edge.put(lead, u, edge.sized(30))
+        edge.put(other, u + 10, long_frame())
+
+        # Waiting alone behind a 96-beat frame, which is not cut, until its 97th beat (delay 0),
+        # with its 97th beat at the edge of its play (1), or played before its 97th beat (2)
+        for delay in (0, 1, 2):
+            u = block()
+            edge.put(lead, u, edge.sized(96))
+            edge.put(other, u + delay, long_frame())
+
+        # Waiting behind a 30-beat frame, with a twin that passes through on the leading line
+        # when that frame ends, so it reaches its 97th beat waiting
+        u = block()
+        edge.put(lead, u, edge.sized(30))
+        twin = long_frame()
+        edge.put(other, u + 10, twin)
+        edge.put(lead, u + 30, twin)
+
+        # Waiting behind a 30-beat frame and played, with a twin on the leading line that waits
+        # behind the play and is played after it
+        u = block()
+        edge.put(lead, u, edge.sized(30))
+        twin = long_frame()
+        edge.put(other, u + 10, twin)
+        edge.put(lead, u + 40, twin)
+
+    # Ordinary traffic after the long frames
+    lines.cursor = edge.block()
+    for _ in range(10):
+        lines.datagram(skew=4)
+    return feed, stim
+
+
 def gen_ab_enable(rng):
     feed, stim, prof, lines = ab_feed(rng)
     feed.options["lines"] = 1
@@ -1969,14 +2036,19 @@ class EdgePlacer:
         self.lines.number[self.channel] = (value + 1) & 0xFFFFFFFF
         return value
 
-    def sized(self, beats, number=None, reject=False):
-        """A datagram frame of exactly this many beats, for the channel or for no filter entry."""
+    def sized(self, beats, number=None, reject=False, count=None):
+        """A datagram frame of exactly this many beats, for the channel or for no filter entry.
+
+        With count, the payload is split into that many messages of about equal length."""
         lines = self.lines
         header = lines.header(self.number() if number is None else number)
         room = BEAT * beats - self.rng.randrange(1, 9) - payload_offset() - len(header)
         messages = []
         while room >= MIN_MSG:
-            length = min(room, self.rng.randrange(MIN_MSG, 150))
+            if count is not None:
+                length = room if len(messages) == count - 1 else room // (count - len(messages))
+            else:
+                length = min(room, self.rng.randrange(MIN_MSG, 150))
             if room - length < MIN_MSG:
                 length = room
             messages.append(lines.prof.message(length=length))
@@ -2404,6 +2476,7 @@ TESTS = {
     "ab_line_down": gen_ab_line_down,
     "ab_idle_limit": gen_ab_idle_limit,
     "ab_overflow": gen_ab_overflow,
+    "ab_overlong": gen_ab_overlong,
     "ab_enable": gen_ab_enable,
     "ab_reset": gen_ab_traffic,
     "ab_swap": gen_ab_swap,

@@ -210,8 +210,11 @@
       cover_merge_frame(mf);
       if (mf.accepted()) begin
         kw_frame port = port_frames[mf.user];
-        kw_frame fr = new(port.data);
-        fr.beats_sent = port.beats_sent;
+        kw_frame fr;
+        // Give a copy past 96 beats its first 96 beats only, the last one with the FCS-error flag
+        if (mf.dual && port.beats_sent > merge.frame_beats) fr = new(overlong_data(port.data, merge.frame_beats));
+        else fr = new(port.data);
+        fr.beats_sent = fr.beats() < port.beats_sent ? fr.beats() : port.beats_sent;
         fr.global_cfg = port.global_cfg;
         fr.port_edge = port.beat_edge;
         foreach (fr.beat_edge[b]) fr.beat_edge[b] = mf.merged[b];
@@ -240,6 +243,24 @@
     $display("[tb] merge model: %0d copies in the merged stream, %0d accepted, %0d lead changes",
              merge.beats.size() > 0 ? merged_stream_frames() : 0, merged_copies.size(), lead_changes);
   endtask
+
+  // Frame content of a copy that leaves the merged stream after a beat limit
+  function automatic kw_frame_data overlong_data(kw_frame_data data, int unsigned limit);
+    kw_frame_data cut = new();
+    cut.bytes = new[BeatBytes * limit];
+    foreach (cut.bytes[i]) cut.bytes[i] = data.bytes[i];
+    cut.gap = data.gap;
+    cut.least_gap = data.least_gap;
+    cut.fcs = 1;
+    cut.timestamp = data.timestamp;
+    cut.actions = data.actions;
+    cut.edge_commit = data.edge_commit;
+    cut.line = data.line;
+    cut.copy = data.copy;
+    cut.port = data.port;
+    cut.start = data.start;
+    return cut;
+  endfunction
 
   function automatic int unsigned merged_stream_frames();
     int unsigned n = 0;
@@ -334,6 +355,7 @@
     if (feed.option("no_loss") != 0) check_delivery();
     check_no_wait();
     if (feed.option("expect_overflow") != 0) check_overflow_cases();
+    if (feed.option("expect_overlong") != 0) check_overlong_cases();
     check_write_windows();
   endtask
 
@@ -405,6 +427,39 @@
     end
     $display("[tb] overflow: %0d frames found the buffer full, %0d reached their 97th beat", at_first, too_long);
     if (at_first == 0 || too_long == 0) board.error("stimulus: the buffer was not filled, or no frame reached its 97th beat");
+  endfunction
+
+  // Dual-line frames past 96 beats that passed through, were played or were dropped waiting, each
+  // alone and with a twin on the other line, and the 96th merged beat as the last of each one
+  // that entered
+  function automatic void check_overlong_cases();
+    int unsigned seen[string];
+    string kinds[$] = '{"passed through", "played", "dropped waiting"};
+    foreach (merge.frames[i]) begin
+      kw_merge_frame mf = merge.frames[i];
+      string kind;
+      bit twin = 0;
+      if (mf.state == MERGE_IGNORED || !mf.dual || mf.beats() <= merge.frame_beats || !mf.buffered) continue;
+      foreach (merge.frames[k])
+        if (merge.frames[k].line != mf.line && merge.frames[k].state != MERGE_IGNORED && merge.frames[k].numbered() &&
+            merge.frames[k].channel == mf.channel && merge.frames[k].number == mf.number)
+          twin = 1;
+      if (mf.accepted() && mf.played) kind = "played";
+      else if (mf.accepted()) kind = "passed through";
+      else if (mf.state == MERGE_DROPPED && mf.verdict == MERGE_UNJUDGED) kind = "dropped waiting";
+      else kind = "other";
+      if (mf.accepted() && (mf.merged[merge.frame_beats-1] < 0 || mf.merged[merge.frame_beats] >= 0))
+        board.error($sformatf("model: %s does not end at its 96th merged beat", mf.describe()));
+      kind = {kind, twin ? " with a twin" : " alone"};
+      if (!seen.exists(kind)) seen[kind] = 0;
+      seen[kind]++;
+    end
+    foreach (seen[kind]) $display("[tb] overlong: %0d dual-line frames %s", seen[kind], kind);
+    foreach (kinds[i])
+      for (int twin = 0; twin < 2; twin++) begin
+        string kind = {kinds[i], twin ? " with a twin" : " alone"};
+        if (!seen.exists(kind)) board.error({"stimulus: no dual-line frame past 96 beats ", kind});
+      end
   endfunction
 
   // No first beat may fall where a LINE_CTRL write's order is free, no verdict or sequence beat

@@ -164,10 +164,10 @@ counter against a cycle-level merge model in front of the transaction-level mode
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | CIAB |
-| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | ABSEEDS |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | not yet passed on this version: a run on commit bb7704d passed lint, elaboration, all 79 tests of the list at the shipped size and the proofs, and failed the CI coverage list and a mutant row whose line had moved, both since changed |
+| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row but `ab_overflow` and `ab_overlong` passed seeds 1 to 4 on the RTL before the fix for a frame preempted before its verdict, and seed 1 after it |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
-| Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | MUTROWS |
+| Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49, 10 killed on their own copies and in the guarded build, row 43 survives (its killing test `ab_overlong` fails on this RTL) |
 | `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on the RTL before the last change to `kw_arbiter_line` |
 
 ### Layout

@@ -623,8 +623,19 @@ never two frames in one cycle. The merged frame tag is a counter that steps at e
 beat, cut frames included, and is encoded as ``kw_ingress`` encodes its own tag, so ``kw_align``
 retracts and ``kw_state`` commits by merged frame.
 
-A frame under the two-line rules ends in the stream after its 96th merged beat. If it was judged
-new, its finish carries the FCS flag, so its state updates are discarded and its mark is cleared.
+A frame under the two-line rules ends in the stream after its 96th merged beat. The arbiter knows
+this at that beat, because a 96th beat without ``last`` means that the frame goes on. It marks the
+beat ``last`` and, while the payload is still open, ``finish`` at the full beat, so ``kw_msgsplit``
+closes the frame as it closes a frame that ends at its port. If it was judged new, its finish
+carries the FCS flag, so its state updates are discarded and its mark is cleared. The line keeps
+following the frame at its port to its last beat, which releases a frame that passed through
+without a verdict.
+
+A play is chosen one cycle before its first beat enters, because the buffer read is registered.
+When the frame's 97th beat arrives at its port in the cycle of that first beat, the play is dropped
+in that cycle and the first beat does not enter. The stream is then free for a first beat at
+either port, but another waiting frame can only start one edge later than rule 1 of the
+specification gives.
 
 Sequence numbers and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -117,6 +117,8 @@ module kw_arbiter
   logic      [Lines-1:0]                     play_errored;
   logic      [Lines-1:0]                     play_cut;
   logic      [Lines-1:0]                     play_drop;
+  logic      [Lines-1:0]                     play_abort;
+  logic      [Lines-1:0]                     port_limit;
   logic      [Lines-1:0]                     ingress_taken;
   logic      [Lines-1:0]                     down;
   logic      [Lines-1:0]                     down_event;
@@ -172,6 +174,8 @@ module kw_arbiter
         .play_errored_o       (play_errored[l]),
         .play_cut_o           (play_cut[l]),
         .play_drop_o          (play_drop[l]),
+        .play_abort_o         (play_abort[l]),
+        .port_limit_o         (port_limit[l]),
         .ingress_taken_o      (ingress_taken[l]),
         .down_o               (down[l]),
         .down_event_o         (down_event[l])
@@ -199,9 +203,12 @@ module kw_arbiter
   logic free;
   logic preemptable;
   logic both_start;
+  logic abort;
 
-  assign free = !holder_q;
-  assign preemptable = holder_q && !holder_single_q && !holder_judged_q;
+  // A play dropped in the cycle of its first beat leaves the stream free
+  assign abort = holder_q && holder_play_q && play_abort[holder_line_q];
+  assign free = !holder_q || abort;
+  assign preemptable = holder_q && !holder_single_q && !holder_judged_q && !abort;
   // Both lines can pass only when neither has a frame waiting ahead of its first beat
   assign both_start = &(port_start & ~waiting);
 
@@ -236,7 +243,7 @@ module kw_arbiter
   logic selected;
   logic merged_valid;
 
-  assign continuing = holder_q && !(|preempt);
+  assign continuing = holder_q && !(|preempt) && !abort;
   assign selected = continuing || (|take);
   assign merged_line = |take ? take[LineB] : (continuing ? holder_line_q : source_line_q);
   assign merged_play = |take ? 1'b0 : (continuing ? holder_play_q : source_play_q);
@@ -336,11 +343,17 @@ module kw_arbiter
     end
   end
 
+  // Cut a two-line frame after its 96th merged beat, which then ends it like a last beat
+  logic merged_limit;
+  logic cut;
+
+  assign merged_limit = merged_play ? play_cut[merged_line] : port_limit[merged_line];
+  assign cut = merged_valid && continuing && !holder_single_q && !merged_beat.last && merged_limit;
+
   // Update the holder
   logic merged_end_beat;
 
-  assign merged_end_beat = merged_valid && (merged_beat.last ||
-                                            (merged_play && play_cut[merged_line]));
+  assign merged_end_beat = merged_valid && (merged_beat.last || cut);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +383,7 @@ module kw_arbiter
         holder_judged_q <= 1'b0;
         holder_merged_q <= 1'b0;
       end else if (holder_q) begin
-        if (merged_end_beat || judged_bad || play_drop[holder_line_q]) holder_q <= 1'b0;
+        if (merged_end_beat || judged_bad || play_drop[holder_line_q] || abort) holder_q <= 1'b0;
         if (verdict_new) holder_judged_q <= 1'b1;
         if (merged_valid) holder_merged_q <= 1'b1;
       end
@@ -540,14 +553,27 @@ module kw_arbiter
   assign line_verdict = verdict_later_beat ? merged_beat.verdict :
       (source_play_q ? play_beat[source_line_q].verdict : line_beat[source_line_q].verdict);
 
+  // Track the payload of the merged frame, so that a cut inside it ends the payload too
+  logic payload_open_q;
+  logic payload_open;
+
+  assign payload_open = merged_beat.start || (payload_open_q && !merged_beat.first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) payload_open_q <= 1'b0;
+    else if (merged_valid) payload_open_q <= payload_open && !merged_end.finish && !merged_end_beat;
+  end
+
   always_comb begin
     beat_o            = merged_beat;
     beat_o.valid      = merged_valid;
+    beat_o.last       = merged_beat.last || cut;
     beat_o.start      = merged_valid && merged_beat.start;
     beat_o.verdict    = line_verdict && verdict_ok;
     beat_o.tag        = tag_q;
     beat_end_o        = merged_end;
-    beat_end_o.finish = merged_valid && merged_end.finish;
+    beat_end_o.finish = merged_valid && (merged_end.finish || (cut && payload_open));
+    if (cut && !merged_end.finish) beat_end_o.finish_position = 5'(BeatBytes);
   end
 
   assign gcfg_o = source_play_q ? play_gcfg[source_line_q] : line_gcfg[source_line_q];
@@ -560,6 +586,7 @@ module kw_arbiter
   logic                        dual_start_q;
   logic                        play_finish_q;
   logic                        play_fcs_q;
+  logic                        cut_finish_q;
   logic                        live_timestamp_q;
   logic                        timestamp_line_q;
   logic   [TimestampWidth-1:0] timestamp_q;
@@ -577,6 +604,7 @@ module kw_arbiter
       dual_start_q     <= 1'b0;
       play_finish_q    <= 1'b0;
       play_fcs_q       <= 1'b0;
+      cut_finish_q     <= 1'b0;
       live_timestamp_q <= 1'b0;
       timestamp_line_q <= 1'(LineA);
       timestamp_q      <= '0;
@@ -587,6 +615,7 @@ module kw_arbiter
       dual_start_q <= verdict_new;
       play_finish_q <= merged_valid && merged_play && merged_end_beat && judged_frame;
       play_fcs_q <= play_errored[merged_line] || play_cut[merged_line];
+      cut_finish_q <= cut && !merged_play && judged_frame;
       if (|take && !dual[merged_line]) begin
         live_timestamp_q <= 1'b1;
         timestamp_line_q <= merged_line;
@@ -605,8 +634,9 @@ module kw_arbiter
   always_comb begin
     frame_o           = pass_frame;
     frame_o.start     = (single_pass_q && pass_frame.start) || dual_start_q;
-    frame_o.finish    = pass_finish || play_finish_q;
-    frame_o.fcs_error = (pass_finish && pass_frame.fcs_error) || (play_finish_q && play_fcs_q);
+    frame_o.finish    = pass_finish || play_finish_q || cut_finish_q;
+    frame_o.fcs_error = (pass_finish && pass_frame.fcs_error) || (play_finish_q && play_fcs_q) ||
+        cut_finish_q;
     frame_o.tag       = frame_tag_q;
     frame_o.timestamp = live_timestamp_q ? line_frame[timestamp_line_q].timestamp : timestamp_q;
   end

@@ -74,6 +74,10 @@ module kw_arbiter_line
     output logic                           play_errored_o,
     output logic                           play_cut_o,
     output logic                           play_drop_o,
+    output logic                           play_abort_o,
+
+    // Beat at the port is the last one that a frame in the merged stream can carry
+    output logic port_limit_o,
 
     // Status and events
     output logic ingress_taken_o,
@@ -173,6 +177,7 @@ module kw_arbiter_line
   logic                                          port_taken_q;
   logic                                          port_dual_q;
   logic                                          port_entry_valid_q;
+  logic                                          port_held_q;
   logic     [EntryWidth-1:0]                     port_entry_q;
   index_t                                        port_index_q;
   logic                                          sample_frame_q;
@@ -198,6 +203,12 @@ module kw_arbiter_line
 
   assign port_entry_valid = allocate || (!port_first && port_entry_valid_q &&
                                          held_q[port_entry_q] && !overlong_q[port_entry_q]);
+
+  // Follow the held frame at the port to its last beat, past the longest size too, because its
+  // end still releases it or takes it out of the stream
+  logic port_held;
+
+  assign port_held = allocate || (!port_first && port_held_q && held_q[port_entry_q]);
   assign port_entry = allocate ? tail_entry : port_entry_q;
   assign write = beat_i.valid && port_entry_valid &&
       (allocate || written_q[port_entry] < index_t'(FrameBeats));
@@ -251,7 +262,7 @@ module kw_arbiter_line
           !(port_error && end_entry_q == entry) &&
           !received_drop_i[entry] &&
           !(overlong && port_entry_q == entry) &&
-          !(port_entry_valid_q && port_entry_q == entry && (port_no_number || port_no_channel)))
+          !(port_held_q && port_entry_q == entry && (port_no_number || port_no_channel)))
       begin
         wait_valid = 1'b1;
         wait_entry = entry;
@@ -273,16 +284,21 @@ module kw_arbiter_line
   logic     play_drop;
 
   // A played frame found to have no channel leaves the stream at once
-  assign play_drop = play_q && port_entry_valid_q && port_entry_q == play_entry_q &&
+  assign play_drop = play_q && port_held_q && port_entry_q == play_entry_q &&
       (port_no_number || port_no_channel);
+
+  // Drop a play whose first beat is due in the cycle of the frame's 97th beat at the port. The
+  // play was started a cycle before, when that beat could not be known yet.
+  logic abort_armed_q;
+  logic play_abort;
+
+  assign play_abort = abort_armed_q && beat_i.valid;
 
   assign read = play_start_i || (play_q && !preempt_i && !play_end &&
                                  play_count_q < written_q[play_entry_q]);
   assign read_address = play_start_i ? start_q[wait_entry][AddressWidth-1:0] : read_address_q;
-  assign play_last_out = out_valid_q && (read_beat.last ||
-                                         (overlong_q[play_entry_q] &&
-                                          out_index_q == index_t'(FrameBeats - 1)));
-  assign play_end = play_last_out || (judged_i && judged_bad_i) || play_drop;
+  assign play_last_out = out_valid_q && (read_beat.last || out_index_q == index_t'(FrameBeats - 1));
+  assign play_end = play_last_out || (judged_i && judged_bad_i) || play_drop || play_abort;
 
   kw_ram_1r1w #(
       .DEPTH(Depth),
@@ -306,7 +322,11 @@ module kw_arbiter_line
       read_address_q <= '0;
       out_valid_q    <= 1'b0;
       out_index_q    <= '0;
+      abort_armed_q  <= 1'b0;
     end else begin
+      // Arm when the frame at the port has its 96th beat written and goes on
+      abort_armed_q <= play_start_i && port_entry_valid && port_entry == wait_entry &&
+          !port_last && written_q[wait_entry] + index_t'(write) == index_t'(FrameBeats);
       out_valid_q <= read && !preempt_i && !play_end;
       if (read) begin
         out_index_q    <= play_start_i ? '0 : play_count_q;
@@ -323,16 +343,16 @@ module kw_arbiter_line
   end
 
   // Played beat and its frame
-  assign play_beat_o.valid = out_valid_q && play_q;
+  assign play_beat_o.valid = out_valid_q && play_q && !play_abort;
   assign play_beat_o.data = read_beat.data;
   assign play_beat_o.first = out_index_q == '0;
   assign play_beat_o.last = read_beat.last;
-  assign play_beat_o.start = out_valid_q && play_q && read_beat.start;
+  assign play_beat_o.start = play_beat_o.valid && read_beat.start;
   assign play_beat_o.start_position = read_beat.start_position;
   assign play_beat_o.verdict = read_beat.verdict;
   assign play_beat_o.channel = read_beat.channel;
   assign play_beat_o.tag = '0;
-  assign play_end_o.finish = out_valid_q && play_q && read_beat.finish;
+  assign play_end_o.finish = play_beat_o.valid && read_beat.finish;
   assign play_end_o.finish_position = read_beat.finish_position;
 
   always_comb begin
@@ -345,7 +365,7 @@ module kw_arbiter_line
     play_gcfg_o.type_offset       = framing_q[play_entry_q].type_offset;
   end
 
-  assign play_sequence_o = out_valid_q && play_q && numbered_q[play_entry_q] &&
+  assign play_sequence_o = play_beat_o.valid && numbered_q[play_entry_q] &&
       out_index_q == sequence_index_q[play_entry_q];
   assign play_number_o = number_q[play_entry_q];
   assign play_sequence_stamp_o = sequence_stamp_q[play_entry_q];
@@ -353,6 +373,8 @@ module kw_arbiter_line
   assign play_errored_o = errored_q[play_entry_q];
   assign play_cut_o = play_last_out && !read_beat.last;
   assign play_drop_o = play_drop;
+  assign play_abort_o = play_abort;
+  assign port_limit_o = !port_first && port_index_q == index_t'(FrameBeats - 1);
 
   // Waiting copies with a channel and number. A copy whose FCS error shows in this cycle goes
   // without a count at the next edge. A holder preempted in this cycle waits from this edge, so
@@ -411,7 +433,7 @@ module kw_arbiter_line
     logic unnumbered;
     logic errored;
 
-    assign port_frame = port_entry_valid_q && port_entry_q == EntryWidth'(k);
+    assign port_frame = port_held_q && port_entry_q == EntryWidth'(k);
     assign end_frame = end_entry_valid_q && end_entry_q == EntryWidth'(k);
     assign played = play_q && play_entry_q == EntryWidth'(k);
     assign waiting = held_q[k] && !stream_q[k];
@@ -438,9 +460,11 @@ module kw_arbiter_line
   for (genvar k = 0; k < Frames; k++) begin : g_entry
     logic allocated;
     logic port_frame;
+    logic port_owner;
 
     assign allocated  = allocate && tail_entry == EntryWidth'(k);
     assign port_frame = port_entry_valid && port_entry == EntryWidth'(k);
+    assign port_owner = port_held && port_entry == EntryWidth'(k);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -471,7 +495,7 @@ module kw_arbiter_line
         if (play_start_i && wait_entry == EntryWidth'(k)) stream_q[k] <= 1'b1;
         if (port_frame && write) written_q[k] <= written_q[k] + 1'b1;
         if (port_frame && overlong) overlong_q[k] <= 1'b1;
-        if (port_frame && (port_no_number || port_no_channel)) unnumbered_q[k] <= 1'b1;
+        if (port_owner && (port_no_number || port_no_channel)) unnumbered_q[k] <= 1'b1;
         if (end_entry_valid_q && end_entry_q == EntryWidth'(k) && port_error) begin
           errored_q[k] <= 1'b1;
         end
@@ -505,6 +529,7 @@ module kw_arbiter_line
       port_taken_q       <= 1'b0;
       port_dual_q        <= 1'b0;
       port_entry_valid_q <= 1'b0;
+      port_held_q        <= 1'b0;
       port_entry_q       <= '0;
       port_index_q       <= '0;
       sample_frame_q     <= 1'b0;
@@ -517,11 +542,13 @@ module kw_arbiter_line
         port_taken_q <= port_taken && !beat_i.last;
         port_dual_q <= port_dual && !beat_i.last;
         port_entry_valid_q <= port_entry_valid && !beat_i.last && !release_entry[port_entry];
+        port_held_q <= port_held && !beat_i.last && !release_entry[port_entry];
         port_entry_q <= port_entry;
         port_index_q       <= port_first ? index_t'(1) :
             (port_index_q == '1 ? port_index_q : port_index_q + 1'b1);
-      end else if (port_entry_valid_q && release_entry[port_entry_q]) begin
+      end else if (release_entry[port_entry_q]) begin
         port_entry_valid_q <= 1'b0;
+        port_held_q        <= 1'b0;
       end
       end_dual_q        <= port_last && port_dual;
       end_entry_valid_q <= port_last && port_entry_valid && !release_entry[port_entry];

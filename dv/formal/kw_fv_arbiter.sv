@@ -439,7 +439,15 @@ module kw_fv_arbiter
       .enable(rst_n),
       .holds (!merged_beat.valid || (named_beat.valid && named_beat.data == merged_beat.data &&
                                      named_beat.first == merged_beat.first &&
-                                     named_beat.last == merged_beat.last))
+                                     (named_beat.last || u_arbiter.cut) == merged_beat.last))
+  );
+
+  // A two-line frame is cut only at its last beat of the longest size
+  kw_fv_assert merged_cut_at_limit (
+      .clk(clk),
+      .enable(rst_n),
+      .holds (!u_arbiter.cut || (merged_beat.valid && !holder_single && !named_beat.last &&
+                                 merged_beat_number == IndexWidth'(FrameBeats - 1)))
   );
 
   // A merged first beat is beat 0 of its frame, and every later merged beat continues the open
@@ -576,6 +584,8 @@ module kw_fv_arbiter
   logic [Lines-1:0]             port_entry_kept;
   logic [Lines-1:0]             ring;
   logic [Lines-1:0]             sequence_reader;
+  logic [Lines-1:0]             port_held_kept;
+  logic [Lines-1:0]             abort_kept;
 
   for (genvar l = 0; l < Lines; l++) begin : g_invariant
     index_t                 port_beats;
@@ -583,6 +593,11 @@ module kw_fv_arbiter
     logic   [RingWidth-1:0] used_frames;
     logic   [   Frames-1:0] in_ring;
     logic   [          3:0] bytes_kept;
+    logic                   port_held;
+    logic                   armed;
+
+    assign port_held = u_arbiter.g_line[l].u_line.port_held_q;
+    assign armed = u_arbiter.g_line[l].u_line.abort_armed_q;
 
     assign port_beats = port_index[l] >= IndexWidth'(2) ? IndexWidth'(2) : port_index[l];
     assign port_written = written[l][port_entry[l]];
@@ -602,7 +617,7 @@ module kw_fv_arbiter
     assign port_count[l] = (port_index[l] == '1 || port_beat_q[l] == port_index[l]) &&
         IndexWidth'(beats[l]) == port_beats &&
         started[l] == sequence_started[l] && (!started[l] || port_index[l] >= IndexWidth'(3)) &&
-        !(port_entry_valid[l] && numbered[l][port_entry[l]] && !sequence_passed[l]);
+        !(port_held && numbered[l][port_entry[l]] && !sequence_passed[l]);
 
     // A held entry has 1 to 32 beats, and a numbered one its sequence beat at beat 3 or later
     for (genvar k = 0; k < Frames; k++) begin : g_entry
@@ -616,6 +631,16 @@ module kw_fv_arbiter
       assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
       assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
     end
+
+    // The port follows its held frame past the longest size, and a play is armed for a drop only
+    // on its first beat, while the port frame has every beat written and goes on
+    assign port_held_kept[l] = (!port_entry_valid[l] || port_held) &&
+        (!port_held || (in_frame[l] && held[l][port_entry[l]] &&
+                        (port_entry_valid[l] || overlong[l][port_entry[l]])));
+    assign abort_kept[l] = !armed ||
+        (play[l] && out_valid[l] && out_index[l] == '0 && port_entry_valid[l] &&
+         port_entry[l] == play_entry[l] && port_written == IndexWidth'(FrameBeats) &&
+         !overlong[l][port_entry[l]]);
 
     // The frame at the port is written into its entry beat by beat, up to the longest size
     assign port_entry_kept[l] = !port_entry_valid[l] ||
@@ -774,6 +799,18 @@ module kw_fv_arbiter
       .holds (&port_entry_kept)
   );
 
+  kw_fv_assert line_port_held (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&port_held_kept)
+  );
+
+  kw_fv_assert line_abort_armed (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&abort_kept)
+  );
+
   kw_fv_assert line_ring (
       .clk   (clk),
       .enable(rst_n),
@@ -841,7 +878,7 @@ module kw_fv_arbiter
   assign pass_status = line_frame[u_arbiter.pass_line_q];
   assign status_start = (u_arbiter.single_pass_q && pass_status.start) || u_arbiter.dual_start_q;
   assign status_finish = ((u_arbiter.single_pass_q || u_arbiter.judged_pass_q) &&
-                          pass_status.finish) || u_arbiter.play_finish_q;
+                          pass_status.finish) || u_arbiter.play_finish_q || u_arbiter.cut_finish_q;
   assign status_expected = (holder && holder_single && !status_start) ||
       (holder && !holder_single && holder_judged && !u_arbiter.dual_start_q) ||
       (status_finish && !status_start);
@@ -850,6 +887,13 @@ module kw_fv_arbiter
       .clk(clk),
       .enable(rst_n),
       .holds(status_open_q == status_expected && (!status_open_q || status_tag_q == merged_tag_q))
+  );
+
+  // The finish of a frame cut at the longest size follows the cut, after which the stream is free
+  kw_fv_assert status_cut_after_holder (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(u_arbiter.cut_finish_q && holder))
   );
 
   kw_fv_assert status_done_after_holder (

@@ -40,6 +40,10 @@ module kw_props_arbiter
     pass_line,
     dual_start,
     play_finish,
+    cut,
+    cut_finish,
+    port_held,
+    abort_armed,
     judge,
     judge_early,
     judge_number,
@@ -140,6 +144,10 @@ module kw_props_arbiter
   input logic pass_line;
   input logic dual_start;
   input logic play_finish;
+  input logic cut;
+  input logic cut_finish;
+  input logic [Lines-1:0] port_held;
+  input logic [Lines-1:0] abort_armed;
 
   // Verdicts and the window inputs
   input logic judge;
@@ -398,8 +406,15 @@ module kw_props_arbiter
   a_merged_beat_named :
   assert property (@(posedge clk) disable iff (!rst_n) merged_beat.valid |->
       named_beat.valid && named_beat.data == merged_beat.data &&
-      named_beat.first == merged_beat.first && named_beat.last == merged_beat.last)
+      named_beat.first == merged_beat.first && (named_beat.last || cut) == merged_beat.last)
   else $error("kw_props_arbiter: the merged beat is not the beat of its named source");
+
+  // A two-line frame is cut only at its last beat of the longest size
+  a_cut_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |->
+      merged_beat.valid && !holder_single && !named_beat.last &&
+      merged_beat_number == index_t'(FrameBeats - 1))
+  else $error("kw_props_arbiter: merged beat %0d cut", merged_beat_number);
 
   // A merged first beat is beat 0 of its frame, and every later merged beat continues the open
   // merged frame with the next beat of the same frame of the same line
@@ -537,7 +552,7 @@ module kw_props_arbiter
         (port_index[l] == '1 || port_beat_q[l] == port_index[l]) &&
         IndexWidth'(beats[l]) == port_beats && started[l] == sequence_started[l] &&
         (!started[l] || port_index[l] >= IndexWidth'(3)) &&
-        !(port_entry_valid[l] && numbered[l][port_entry[l]] && !sequence_passed[l]))
+        !(port_held[l] && numbered[l][port_entry[l]] && !sequence_passed[l]))
     else $error("kw_props_arbiter: line %0d port beat count or payload start differs", l);
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
@@ -562,6 +577,22 @@ module kw_props_arbiter
              port_index[l] == IndexWidth'(FrameBeats + 1) :
              port_written == port_index[l] && port_index[l] <= IndexWidth'(FrameBeats)))
     else $error("kw_props_arbiter: line %0d entry of the port frame out of step", l);
+
+    // The port follows its held frame past the longest size, and a play is armed for a drop only
+    // on its first beat, while the port frame has every beat written and goes on
+    a_line_port_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!port_entry_valid[l] || port_held[l]) &&
+        (!port_held[l] || (in_frame[l] && held[l][port_entry[l]] &&
+                           (port_entry_valid[l] || overlong[l][port_entry[l]]))))
+    else $error("kw_props_arbiter: line %0d port frame lost its held entry", l);
+
+    a_line_abort_armed :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_armed[l] |->
+        play[l] && out_valid[l] && out_index[l] == '0 && port_entry_valid[l] &&
+        port_entry[l] == play_entry[l] && port_written == IndexWidth'(FrameBeats) &&
+        !overlong[l][port_entry[l]])
+    else $error("kw_props_arbiter: line %0d armed a play drop outside its first beat", l);
 
     a_line_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -675,7 +706,8 @@ module kw_props_arbiter
       numbered[holder_line][holder_entry] : sequence_passed[holder_line];
   assign pass_status = line_frame[pass_line];
   assign status_start = (single_pass && pass_status.start) || dual_start;
-  assign status_finish = ((single_pass || judged_pass) && pass_status.finish) || play_finish;
+  assign status_finish = ((single_pass || judged_pass) && pass_status.finish) || play_finish ||
+      cut_finish;
   assign status_expected = (holder && holder_single && !status_start) ||
       (holder && !holder_single && holder_judged && !dual_start) ||
       (status_finish && !status_start);
@@ -707,6 +739,11 @@ module kw_props_arbiter
   assert property (@(posedge clk) disable iff (!rst_n)
       status_open_q == status_expected && (!status_open_q || status_tag_q == merged_tag_q))
   else $error("kw_props_arbiter: merged frame status open without a frame that shows it");
+
+  // The finish of a frame cut at the longest size follows the cut, after which the stream is free
+  a_status_cut_after_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_finish |-> !holder)
+  else $error("kw_props_arbiter: a cut frame finishes while a frame holds the stream");
 
   a_status_done_after_holder :
   assert property (@(posedge clk) disable iff (!rst_n) holder && holder_merged |-> !status_done_q)
@@ -892,6 +929,10 @@ bind kw_arbiter kw_props_arbiter #(
     .pass_line(pass_line_q),
     .dual_start(dual_start_q),
     .play_finish(play_finish_q),
+    .cut(cut),
+    .cut_finish(cut_finish_q),
+    .port_held({g_line[1].u_line.port_held_q, g_line[0].u_line.port_held_q}),
+    .abort_armed({g_line[1].u_line.abort_armed_q, g_line[0].u_line.abort_armed_q}),
     .judge(judge),
     .judge_early(judge_early),
     .judge_number(judge_number),

@@ -632,12 +632,12 @@ module kw_arbiter
   assign pass_finish = (single_pass_q || judged_pass_q) && pass_frame.finish;
 
   always_comb begin
-    frame_o           = pass_frame;
-    frame_o.start     = (single_pass_q && pass_frame.start) || dual_start_q;
-    frame_o.finish    = pass_finish || play_finish_q || cut_finish_q;
+    frame_o = pass_frame;
+    frame_o.start = (single_pass_q && pass_frame.start) || dual_start_q;
+    frame_o.finish = pass_finish || play_finish_q || cut_finish_q;
     frame_o.fcs_error = (pass_finish && pass_frame.fcs_error) || (play_finish_q && play_fcs_q) ||
         cut_finish_q;
-    frame_o.tag       = frame_tag_q;
+    frame_o.tag = frame_tag_q;
     frame_o.timestamp = live_timestamp_q ? line_frame[timestamp_line_q].timestamp : timestamp_q;
   end
 

@@ -165,9 +165,9 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Check | Measured by, log line | Figure |
 |---|---|---|
 | Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | not yet passed on this version: a run on commit bb7704d passed lint, elaboration, all 79 tests of the list at the shipped size and the proofs, and failed the CI coverage list and a mutant row whose line had moved, both since changed |
-| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row but `ab_overflow` and `ab_overlong` passed seeds 1 to 4 on the RTL before the fix for a frame preempted before its verdict, and seed 1 after it |
+| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row of the list passes at seed 1 (with `ab_overlong` seeds 1 to 10, `ab_overflow` 1 to 4), and the arbiter unit testbench passes its directed cases and random seeds 1 to 200 |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
-| Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49, 10 killed on their own copies and in the guarded build, row 43 survives (its killing test `ab_overlong` fails on this RTL) |
+| Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on the RTL before the last change to `kw_arbiter_line` |
 
 ### Layout
@@ -215,6 +215,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L. |
 | Second line not signed off | `make pnr UNIT=kw_arbiter`, `make gls` with both lines, `make synth-unit` of the changed `kw_ingress` and `make targets` (`ab_rate` at 100,000 beats per line) at the shipped size, and `make coverage` of the whole list have not been run on this version. |
 | Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the `arbiter` proof's buffer holds one frame, so two waiting frames of a line are reached only in simulation. |
+| Play after a dropped play | When a play is dropped at its first beat because the frame's 97th beat arrives with it, and the other line has a waiting frame, the specification plays that frame at the same edge, but `kw_arbiter` starts it one edge later, so a first beat at a port in that edge passes through ahead of it. No test reaches this case. |
 | Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |
 | Mutant row 37 | Only the assertion `a_one_forward` in `fcs_state` kills it, and with assertions off only the `kw_state` unit testbench shows the wrong forwarded words. |

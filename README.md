@@ -187,6 +187,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
+| `kw_state` laid out with two state words | At `KW_CFG_PNR` the unit has 88,132 cells and its detailed route ran out of memory at 23.1 GB, so its layout build `KW_CFG_PNR_STATE` keeps 2 of the 8 state words. Each word's registers keep their loads, but `slot_i` and `readback_i` drive a quarter of their shipped loads. |
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the twelve layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Second feed not in this version | The second line with A/B arbitration is later work, and of that work only the pending-write buffer of `kw_state` is here, because it also applies to one line. |

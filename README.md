@@ -167,6 +167,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | not yet passed on this version: a run on commit bb7704d passed lint, elaboration, all 79 tests of the list at the shipped size and the proofs, and failed the CI coverage list and a mutant row whose line had moved, both since changed |
 | Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row of the list passes at seed 1 (with `ab_overlong` seeds 1 to 10, `ab_overflow` 1 to 4), and the arbiter unit testbench passes its directed cases and random seeds 1 to 200 |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
+| Coverage of every test | `make coverage-select` at `KW_CFG_SMALL`, line `total`, on the RTL before the 96-beat cut | 1,049 of 1,049 lines, 833 of 839 branches (6 branches of `kw_arbiter` and `kw_arbiter_line` unhit), 186 of 186 bins, and the 18 tests of the CI list reach all 1,453 points |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on the RTL before the last change to `kw_arbiter_line` |
 
@@ -222,7 +223,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Mutant row 37 | Only the assertion `a_one_forward` in `fcs_state` kills it, and with assertions off only the `kw_state` unit testbench shows the wrong forwarded words. |
 | Live writes against the frame end | `live_edges` places its writes against the end of a message, so the live-table timing rules that use the frame end are checked only where the two ends coincide. |
 | Late shadow writes not seen by a test | A unit that stored a shadow write one edge later than the design allows would pass every test, and only a `kw_ctx` assertion and the context proof check the bound. |
-| Coverage measure | CI runs 13 chosen tests, line points cover procedural blocks only, and toggle, expression and FSM coverage and the instances beyond `KW_CFG_SMALL` are not measured. |
+| Coverage measure | CI runs 18 chosen tests (13 in release 1.0), line points cover procedural blocks only, and toggle, expression and FSM coverage and the instances beyond `KW_CFG_SMALL` are not measured. |
 | Frames built before the simulation | `dv/gen/kw_gen.py` fixes the frames, and so their alignments and message lengths, before the run, and only ensembles, gaps, bursts, live writes and swap points come from `randomize()`. |
 | Solver limits of Verilator 5.052 | Its z3 interface mishandles `dist`, signed ranges under `->` and rand array indices, so some values are drawn from `kw_rng` within limits that `randomize()` chose. |
 | Sell threshold at the highest score | Buy wins at the highest score, so a fault in the sell half of the folded threshold compare of `kw_tree` for that case alone is found only by its assertion. |

@@ -164,7 +164,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | not yet passed on this version: a run on commit bb7704d passed lint, elaboration, all 79 tests of the list at the shipped size and the proofs, and failed the CI coverage list and a mutant row whose line had moved, both since changed |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | commit 60023ae, on an 8-core machine with nothing else running: status 0 in 1,462 s, with 81 of 81 tests (76 top-level tests at the shipped size and 5 unit testbenches), every proof, CI coverage of 1,053 of 1,053 lines, 840 of 845 branches and 186 of 186 bins, and 45 mutant rows, 44 killed and 1 proved equivalent. Not run on 2 cores |
 | Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row of the list passes at seed 1 (with `ab_overlong` seeds 1 to 10, `ab_overflow` 1 to 4), and the arbiter unit testbench passes its directed cases and random seeds 1 to 200 |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
 | Coverage of every test | `make coverage-select` at `KW_CFG_SMALL`, line `total`, on the RTL before the 96-beat cut | 1,049 of 1,049 lines, 833 of 839 branches (6 branches of `kw_arbiter` and `kw_arbiter_line` unhit), 186 of 186 bins, and the 18 tests of the CI list reach all 1,453 points |

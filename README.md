@@ -169,7 +169,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
 | Coverage of every test | `make coverage-select` at `KW_CFG_SMALL`, line `total`, on the RTL before the 96-beat cut | 1,049 of 1,049 lines, 833 of 839 branches (6 branches of `kw_arbiter` and `kw_arbiter_line` unhit), 186 of 186 bins, and the 18 tests of the CI list reach all 1,453 points |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
-| `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on the RTL before the last change to `kw_arbiter_line` |
+| `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on an earlier RTL of `kw_arbiter` and `kw_arbiter_line`, before the last two fixes |
 
 ### Layout
 

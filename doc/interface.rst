@@ -760,9 +760,10 @@ last beat captured at f - 1 is already counted. At its first beat a frame needs 
 edges or more after a release sees the space of the released frame free, and one captured at the
 release edge or before does not. In between the order is free.
 
-A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture of its 97th
-beat, once, and nothing more of it is written. If it waits then, it is dropped and never played,
-and a play at that edge is chosen among the other candidates of rule 1 of `Merged stream`_. If it
+A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture edge c of its
+97th beat, once, and nothing more of it is written. If it waits then, it is dropped and never played.
+When it is the first candidate of rule 1 of `Merged stream`_ at that edge, no play starts at that
+edge, so the stream is still free there for rule 2, and the next play can start at c + 1. If it
 passes through or is played, it leaves the merged stream after its 96th merged beat. When it was
 judged new, that beat ends it with the FCS-error flag, so its mark is cleared, its state updates
 are discarded, and its records due after that beat are suppressed or retracted as for any errored

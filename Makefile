@@ -118,16 +118,19 @@ $(SIM_BIN): $(RTL_DEPS) $(TB_DEPS)
 		echo "sim: build FAILED after $$(( $$(date +%s) - start )) s"; exit 1; \
 	fi
 
-# Unit testbenches, dv/unit/<name>/tb.f with top module tb_<name>
-unit-%: $(BUILD_DIR)/unit/%/Vtb_% ;
+# Unit testbenches, dv/unit/<name>/tb.f with top module tb_<name>. A pattern rule takes one stem,
+# so each build is stamped by a file of fixed name beside its binary.
+unit-%: $(BUILD_DIR)/unit/%/built ;
 
-$(BUILD_DIR)/unit/%/Vtb_%: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
+.PRECIOUS: $(BUILD_DIR)/unit/%/built
+
+$(BUILD_DIR)/unit/%/built: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
 	@test -f dv/unit/$*/tb.f || { echo "unit: dv/unit/$*/tb.f is missing"; exit 1; }
 	@mkdir -p $(@D)
 	@echo "unit: building tb_$*, log in $(@D)/build.log"
 	@if verilator $(VERILATOR_SIM_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb_$* \
 		$(WAIVERS) -f dv/unit/$*/tb.f $(call c_sources,dv/unit/$*/tb.f) >$(@D)/build.log 2>&1; then \
-		echo "unit: tb_$* built"; \
+		touch $@; echo "unit: tb_$* built"; \
 	else \
 		grep -E '^%Error|error:' $(@D)/build.log | head -20; \
 		echo "unit: tb_$* build FAILED"; exit 1; \

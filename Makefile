@@ -210,11 +210,14 @@ synth-unit:
 NUM_CORES ?= $(NPROC)
 PNR_RESUME ?= 0
 # Units past 40,000 cells at KW_CFG_PNR are laid out at a reduced layout build: kw_state at
-# KW_CFG_PNR_STATE (two state words), the others at KW_CFG_PNR_REDUCED
+# KW_CFG_PNR_STATE (two state words), kw_arbiter at KW_CFG_PNR_ARBITER (four filter entries), the
+# others at KW_CFG_PNR_REDUCED
 PNR_REDUCED_UNITS := kw_extract kw_instcam kw_feature kw_binner kw_node kw_tree
 PNR_STATE_UNITS := kw_state
+PNR_ARBITER_UNITS := kw_arbiter
 layout_build = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),KW_CFG_PNR_REDUCED,$(if \
-	$(filter $(1),$(PNR_STATE_UNITS)),KW_CFG_PNR_STATE,KW_CFG_PNR))
+	$(filter $(1),$(PNR_STATE_UNITS)),KW_CFG_PNR_STATE,$(if \
+	$(filter $(1),$(PNR_ARBITER_UNITS)),KW_CFG_PNR_ARBITER,KW_CFG_PNR)))
 PNR_UNITS := $(foreach unit,$(if $(UNIT),$(UNIT),$(KW_UNITS)),$(unit):$(call layout_build,$(unit)))
 
 pnr:

@@ -131,6 +131,32 @@ package kw_pkg;
       line_buffer_frames: 4
   };
 
+  // Layout build of kw_arbiter for make pnr: KW_CFG_PNR with four filter entries. Each channel
+  // window (newest number, marks, compares and mark updates) takes about 3,200 cells, so sixteen
+  // take the unit past 40,000 cells, while four keep the window, buffer and play paths of a line.
+  localparam kw_cfg_t KW_CFG_PNR_ARBITER = '{
+      trees: 8,
+      depth: 6,
+      features: 32,
+      comparators: 256,
+      thresholds: 31,
+      instruments: 256,
+      state_words: 8,
+      types: 16,
+      descriptors: 16,
+      field_lanes: 4,
+      feature_lanes: 8,
+      messages: 8,
+      filters: 4,
+      latency: 10,
+      log_depth: 16,
+      comparator_group: 32,
+      instrument_group: 64,
+      sequence_window: 64,
+      line_buffer_beats: 256,
+      line_buffer_frames: 4
+  };
+
   // Reduced build for coverage and mutant runs
   localparam kw_cfg_t KW_CFG_SMALL = '{
       trees: 2,

@@ -34,9 +34,10 @@ declare -A defines=(
   [layout]="+define+KW_BUILD=KW_CFG_PNR +define+KW_RAM_MACRO $macro_model"
   [reduced]="+define+KW_BUILD=KW_CFG_PNR_REDUCED +define+KW_RAM_MACRO $macro_model"
   [state]="+define+KW_BUILD=KW_CFG_PNR_STATE +define+KW_RAM_MACRO $macro_model"
+  [arbiter]="+define+KW_BUILD=KW_CFG_PNR_ARBITER +define+KW_RAM_MACRO $macro_model"
   [proof]="+define+KW_BUILD=KW_CFG_FORMAL"
 )
-builds=(shipped layout reduced state proof)
+builds=(shipped layout reduced state arbiter proof)
 pids=()
 for build in "${builds[@]}"; do
   # shellcheck disable=SC2086
@@ -49,7 +50,7 @@ for build in "${builds[@]}"; do
     >"$out/$build.slang.log" 2>&1 &
   pids+=("$!:$build slang")
 done
-echo "lint: running Verilator -Wall and slang on the shipped, layout, reduced layout, kw_state layout and proof builds"
+echo "lint: running Verilator -Wall and slang on the shipped, layout, reduced layout, kw_state layout, kw_arbiter layout and proof builds"
 
 # Collect the results
 failed=0

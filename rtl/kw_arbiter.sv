@@ -256,6 +256,20 @@ module kw_arbiter
   assign merged_beat = merged_play ? play_beat[merged_line] : line_beat[merged_line];
   assign merged_end  = merged_play ? play_end[merged_line] : line_end[merged_line];
 
+  // Payload end position of each line's beat when a cut ends it. The payload end arrives late in
+  // the cycle from kw_ingress, so its position is chosen ahead of the line select and the cut.
+  logic [Lines-1:0][4:0] line_cut_position;
+  logic [Lines-1:0][4:0] play_cut_position;
+  logic [        4:0]    merged_cut_position;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_cut_position
+    assign line_cut_position[l] = line_end[l].finish ? line_end[l].finish_position : 5'(BeatBytes);
+    assign play_cut_position[l] = play_end[l].finish ? play_end[l].finish_position : 5'(BeatBytes);
+  end
+
+  assign merged_cut_position = merged_play ? play_cut_position[merged_line] :
+      line_cut_position[merged_line];
+
   // Sequence beat of the frame in the merged stream and its verdict
   logic                   judge;
   logic                   judge_early;
@@ -573,7 +587,7 @@ module kw_arbiter
     beat_o.tag        = tag_q;
     beat_end_o        = merged_end;
     beat_end_o.finish = merged_valid && (merged_end.finish || (cut && payload_open));
-    if (cut && !merged_end.finish) beat_end_o.finish_position = 5'(BeatBytes);
+    if (cut) beat_end_o.finish_position = merged_cut_position;
   end
 
   assign gcfg_o = source_play_q ? play_gcfg[source_line_q] : line_gcfg[source_line_q];

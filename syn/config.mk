@@ -63,6 +63,9 @@ KW_UTILIZATION_kw_ingress = 25
 # kw_state is laid out at KW_CFG_PNR_STATE, where its cells take about 5,750 um2 and its eight RAM
 # tiles stand in columns of four (140 um), so the core is sized by the tiles, not by the cells.
 KW_UTILIZATION_kw_state = 25
+# kw_arbiter is laid out at KW_CFG_PNR_ARBITER, where its twelve RAM tiles stand in columns of four
+# (140 um), taller than the core of its cells at 40%.
+KW_UTILIZATION_kw_arbiter = 35
 # kw_instcam and kw_extract did not finish detailed routing at 40% and a density of 0.60, with 813
 # and 1,627 violations left after more than three hours and no overflow at global route. Global
 # route filled every allowed M2 track in 6 to 9% of their gcells. Both units get a lower

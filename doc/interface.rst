@@ -626,7 +626,8 @@ come first, and then the rules are applied in this order.
    dropped at edge x + 2 and still waits at x + 1, so a first beat of its line at x + 1 waits
    behind it. A holder preempted at edge t whose errored last beat was captured at t - 1 or before
    is dropped at t + 1. If a play of the frame is due to start at edge e with x >= e, the frame is
-   playing when the flag arrives and is played to its end. For x = e - 1 the order is free.
+   playing when the flag arrives and is played to its end, unless its 97th beat is captured at e
+   (see `Buffers`_). For x = e - 1 the order is free.
 8. Already received. A waiting frame with a channel whose sequence beat was captured at its port
    at edge k is dropped at the first edge e, from k + 2 on, at which three things hold: its channel
    is seeded, its number is marked received or older than the window (d <= -64), in the window as

@@ -15,7 +15,9 @@
 # carries fields of two edges (split_o) is counted at the earlier one. kw_front is the front-end
 # units synthesized together, both lines' kw_ingress and kw_arbiter included. Its registers are
 # named by instance, except the output registers of kw_extract, which take the names of the kw_top
-# nets that they drive, and its ingress rows name line A's instance, which line B's mirrors. A
+# nets that they drive, and its ingress rows name line A's instance, which line B's mirrors. In kw_front the capture
+# data flops of both lines lose their names (data_q), so its E0 row holds the other capture flops,
+# which take the same port delay and load the same edge. A
 # pattern may list alternatives separated by |, for a register whose name differs between builds,
 # and matches the endpoints of all of them. kw_arbiter loads the read side of its line buffers at
 # E0, which presents a played beat at its merged edge, and the merge state and the buffer write of
@@ -88,8 +90,7 @@ set kw_stage_map [subst -nocommands -nobackslashes {
   E9 kw_tree {} {slot_o*}
   E9 kw_align {m_dec_valid* m_dec_data*} {}
   E10 kw_align {} {m_dec_valid m_dec_data*}
-  E0 kw_front {u_ingress_a.tvalid_q* u_ingress_a.data_q* u_ingress_a.keep_q* u_ingress_a.last_q*
-               u_ingress_a.user_q*} {}
+  E0 kw_front {u_ingress_a.tvalid_q* u_ingress_a.keep_q* u_ingress_a.last_q* u_ingress_a.user_q*} {}
   E1 kw_front {u_ingress_a.index_q* u_ingress_a.header_ok_q* u_ingress_a.checksum_q*
                u_ingress_a.start_q* u_ingress_a.payload_ends_q* u_ingress_a.end_count_q*
                u_ingress_a.payload_end_q* u_ingress_a.live_q* u_msgsplit.* u_extract.*entry*

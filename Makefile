@@ -63,7 +63,7 @@ PNR_DIR := $(BUILD_DIR)/pnr
 SYNTH_MEMORY_KB ?= 20971520
 
 .PHONY: help ci lint elab test targets sim coverage coverage-ci coverage-select formal mutants synth synth-unit pnr \
-	gls clean
+	gls gls-rtl clean
 
 help:
 	@echo "make ci                  lint, elab, test, formal, coverage-ci and mutants, as CI runs them"
@@ -83,6 +83,7 @@ help:
 	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
 	@echo "make fanout              largest fan-out of each unit at the shipped and layout builds (not in CI)"
 	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): tests in Verilator, reset from X in Icarus"
+	@echo "make gls-rtl             the testbench build and tests of make gls on the RTL, without synthesis"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal coverage-ci mutants
@@ -244,12 +245,19 @@ fanout:
 	if [[ -n $$failed ]]; then echo "fanout: FAILED:$$failed"; exit 1; fi
 
 # Gate-level check of the whole block at a reduced build. GLS_TESTS lists the top-level tests to
-# run on the netlist as name:seed.
+# run on the netlist as name:seed. The two-line tests run both lines with loss and FCS errors, and
+# ab_reset resets in mid-traffic on both lines. No test that compares the state RAM is listed,
+# because the netlist keeps no RAM array by name.
 GLS_BUILD ?= KW_CFG_SMALL
-GLS_TESTS ?= smoke:1 random:1
+GLS_TESTS ?= smoke:1 random:1 ab_reset:1 ab_swap:1
 
 gls:
 	@ulimit -v $(SYNTH_MEMORY_KB); GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls $(NPROC)
+
+# The testbench of make gls, built the same way with the RTL of kw_top in place of the netlist and
+# run on the same tests. Icarus cannot read the RTL, so the reset check is not run.
+gls-rtl:
+	@GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls-rtl $(NPROC) rtl
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -5,7 +5,8 @@ set -euo pipefail
 build=$1
 work=$(mkdir -p "$2" && cd "$2" && pwd)
 jobs=${3:-2}
-tests=${GLS_TESTS:-smoke:1 random:1}
+design=${4:-netlist}
+tests=${GLS_TESTS:-smoke:1 random:1 ab_reset:1 ab_swap:1}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cell_dir=$flow_home/platforms/asap7/verilog/stdcell
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
@@ -28,61 +29,71 @@ usage() {
   awk 'NF == 2 {printf "%d s, peak memory %.1f GB", $1, $2 / 1048576; found = 1} END {exit !found}' "$1"
 }
 
+[[ $design == netlist || $design == rtl ]] || fail "design must be netlist or rtl, not $design"
+
 # Check the tools and files
-for tool in yosys verilator iverilog vvp sta python3 timeout; do
+tools=(verilator python3 timeout)
+[[ $design == netlist ]] && tools+=(yosys iverilog vvp sta)
+for tool in "${tools[@]}"; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
 [[ -x /usr/bin/time ]] || fail "/usr/bin/time is missing"
-shopt -s nullglob
-cell_models=("$cell_dir"/*RVT*.v)
-libs=()
-for group in AO INVBUF OA SEQ SIMPLE; do
-  libs+=("$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)
-done
-shopt -u nullglob
-((${#cell_models[@]} == 5)) || fail "expected the 5 RVT cell models in $cell_dir, found ${#cell_models[@]}"
-((${#libs[@]} == 5)) || fail "expected the 5 RVT slow-corner Liberty files in $lib_dir, found ${#libs[@]}"
-for file in "$cell_dir/empty.v" "$lib_dir/fakeregfile_128x64.lib" "$macro_model" "$tb_list" \
-  dv/gen/kw_gen.py dv/gls/kw_top.sv dv/gls/tb_gls_reset.sv; do
+for file in "$macro_model" "$tb_list" dv/gen/kw_gen.py dv/gls/kw_top.sv dv/gls/tb_gls_reset.sv rtl/kw_top.f; do
   [[ -f $file ]] || fail "$file is missing"
 done
 
-# Synthesize the whole block
-say "synthesizing kw_top at $build"
-scripts/orfs.sh synth kw_top "$build" "$work/syn" || fail "synthesis of kw_top at $build"
-netlist=$work/syn/results/asap7/kw_top/base/1_2_yosys.v
-stat=$work/syn/reports/asap7/kw_top/base/synth_stat.txt
-[[ -f $netlist ]] || fail "no netlist at $netlist"
-cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
-[[ -n $cells ]] || fail "no cell count in $stat"
-tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
-flops=$(grep -cE '^\s*(ASYNC_DFF|DFF|SDF)[A-Za-z0-9_]* ' "$netlist" || true)
-((flops > 0)) || fail "no flip-flop found in $netlist"
-((tiles > 0)) || fail "no RAM tile in $netlist"
-say "netlist of $cells cells, $flops flip-flops, $tiles RAM tiles"
+# Check the cell models and synthesize the netlist
+if [[ $design == netlist ]]; then
+  shopt -s nullglob
+  cell_models=("$cell_dir"/*RVT*.v)
+  libs=()
+  for group in AO INVBUF OA SEQ SIMPLE; do
+    libs+=("$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)
+  done
+  shopt -u nullglob
+  ((${#cell_models[@]} == 5)) || fail "expected the 5 RVT cell models in $cell_dir, found ${#cell_models[@]}"
+  ((${#libs[@]} == 5)) || fail "expected the 5 RVT slow-corner Liberty files in $lib_dir, found ${#libs[@]}"
+  for file in "$cell_dir/empty.v" "$lib_dir/fakeregfile_128x64.lib"; do
+    [[ -f $file ]] || fail "$file is missing"
+  done
 
-# Sum the synthesis steps from the ORFS logs, which keep their figures when make finds the
-# netlist up to date
-synth_logs=$work/syn/logs/asap7/kw_top/base
-synth_usage=$(grep -h "Peak memory" "$synth_logs"/1_*.log 2>/dev/null | awk '
-  {
-    elapsed = $3
-    sub(/\[.*/, "", elapsed)
-    split(elapsed, parts, ":")
-    seconds = 0
-    for (i = 1; i in parts; i++) seconds = seconds * 60 + parts[i]
-    total += seconds
-    memory = $0
-    sub(/.*Peak memory: /, "", memory)
-    sub(/KB.*/, "", memory)
-    if (memory + 0 > peak) peak = memory + 0
-    steps++
-  }
-  END {
-    if (steps == 0) exit 1
-    printf "%d steps, %.0f s, peak memory %.1f GB", steps, total, peak / 1048576
-  }') || fail "no synthesis time in $synth_logs"
-say "synthesis took $synth_usage"
+  # Synthesize the whole block
+  say "synthesizing kw_top at $build"
+  scripts/orfs.sh synth kw_top "$build" "$work/syn" || fail "synthesis of kw_top at $build"
+  netlist=$work/syn/results/asap7/kw_top/base/1_2_yosys.v
+  stat=$work/syn/reports/asap7/kw_top/base/synth_stat.txt
+  [[ -f $netlist ]] || fail "no netlist at $netlist"
+  cells=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2>/dev/null || true)
+  [[ -n $cells ]] || fail "no cell count in $stat"
+  tiles=$(grep -c '^\s*fakeregfile_128x64 ' "$netlist" || true)
+  flops=$(grep -cE '^\s*(ASYNC_DFF|DFF|SDF)[A-Za-z0-9_]* ' "$netlist" || true)
+  ((flops > 0)) || fail "no flip-flop found in $netlist"
+  ((tiles > 0)) || fail "no RAM tile in $netlist"
+  say "netlist of $cells cells, $flops flip-flops, $tiles RAM tiles"
+
+  # Sum the synthesis steps from the ORFS logs, which keep their figures when make finds the
+  # netlist up to date
+  synth_logs=$work/syn/logs/asap7/kw_top/base
+  synth_usage=$(grep -h "Peak memory" "$synth_logs"/1_*.log 2>/dev/null | awk '
+    {
+      elapsed = $3
+      sub(/\[.*/, "", elapsed)
+      split(elapsed, parts, ":")
+      seconds = 0
+      for (i = 1; i in parts; i++) seconds = seconds * 60 + parts[i]
+      total += seconds
+      memory = $0
+      sub(/.*Peak memory: /, "", memory)
+      sub(/KB.*/, "", memory)
+      if (memory + 0 > peak) peak = memory + 0
+      steps++
+    }
+    END {
+      if (steps == 0) exit 1
+      printf "%d steps, %.0f s, peak memory %.1f GB", steps, total, peak / 1048576
+    }') || fail "no synthesis time in $synth_logs"
+  say "synthesis took $synth_usage"
+fi
 
 # Check the reset of the netlist from unknown state in Icarus, with the cell models
 reset_check() {
@@ -140,53 +151,71 @@ stop_tree() {
   kill "$1" 2>/dev/null || true
 }
 
-# Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
-# that at KW_CFG_SMALL the Icarus build peaks at about 6 GB and the flattening at about 7 GB.
-reset_check &
-reset_pid=$!
+reset_pid=""
 trap '[[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"' EXIT
 failed=()
 
-# Map the cells to their Liberty functions for Verilator, which cannot read the cell models
-say "flattening the netlist into Liberty functions, log in $work/flatten.log"
-{
-  for lib in "${libs[@]}"; do
-    echo "read_liberty -ignore_miss_func $lib"
-  done
-  echo "read_liberty -lib $lib_dir/fakeregfile_128x64.lib"
-  echo "read_verilog $netlist"
-  echo "hierarchy -check -top kw_top"
-  echo "flatten"
-  echo "opt_clean -purge"
-  echo "check -assert"
-  echo "rename kw_top kw_top_gate"
-  echo "write_verilog -noattr $work/kw_top_gate.v.new"
-} >"$work/flatten.ys.new"
+if [[ $design == netlist ]]; then
+  # Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
+  # that at KW_CFG_SMALL the Icarus build peaks at about 6 GB and the flattening at about 7 GB.
+  reset_check &
+  reset_pid=$!
 
-# Keep the flat netlist when the script and the netlist have not changed
-if cmp -s "$work/flatten.ys.new" "$work/flatten.ys" && [[ $work/kw_top_gate.v -nt $netlist ]]; then
-  rm "$work/flatten.ys.new"
-  say "flat netlist up to date"
+  # Map the cells to their Liberty functions for Verilator, which cannot read the cell models
+  say "flattening the netlist into Liberty functions, log in $work/flatten.log"
+  {
+    for lib in "${libs[@]}"; do
+      echo "read_liberty -ignore_miss_func $lib"
+    done
+    echo "read_liberty -lib $lib_dir/fakeregfile_128x64.lib"
+    echo "read_verilog $netlist"
+    echo "hierarchy -check -top kw_top"
+    echo "flatten"
+    echo "opt_clean -purge"
+    echo "check -assert"
+    echo "rename kw_top kw_top_gate"
+    echo "write_verilog -noattr $work/kw_top_gate.v.new"
+  } >"$work/flatten.ys.new"
+
+  # Keep the flat netlist when the script and the netlist have not changed
+  if cmp -s "$work/flatten.ys.new" "$work/flatten.ys" && [[ $work/kw_top_gate.v -nt $netlist ]]; then
+    rm "$work/flatten.ys.new"
+    say "flat netlist up to date"
+  else
+    mv "$work/flatten.ys.new" "$work/flatten.ys"
+    rm -f "$work/kw_top_gate.v"
+    /usr/bin/time -o "$work/flatten.time" -f "%e %M" timeout 1800 yosys -q -l "$work/flatten.log" \
+      -s "$work/flatten.ys" >/dev/null || fail "flattening, see $work/flatten.log"
+    mv "$work/kw_top_gate.v.new" "$work/kw_top_gate.v"
+    say "flattened in $(usage "$work/flatten.time")"
+  fi
+
+  sources=(rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v")
+  subject="the netlist of $cells cells at $build"
 else
-  mv "$work/flatten.ys.new" "$work/flatten.ys"
-  rm -f "$work/kw_top_gate.v"
-  /usr/bin/time -o "$work/flatten.time" -f "%e %M" timeout 1800 yosys -q -l "$work/flatten.log" \
-    -s "$work/flatten.ys" >/dev/null || fail "flattening, see $work/flatten.log"
-  mv "$work/kw_top_gate.v.new" "$work/kw_top_gate.v"
-  say "flattened in $(usage "$work/flatten.time")"
+  say "reset: not run on the RTL, because Icarus cannot read the configuration struct of kw_pkg"
+
+  # Rename the RTL of kw_top to the module name of the flat netlist, so that it sits behind the same
+  # wrapper. The RAM wrapper maps to the macro model as in the netlist, and the RTL keeps its own
+  # assertions, which the netlist lacks.
+  sed 's/^module kw_top$/module kw_top_gate/' rtl/kw_top.sv >"$work/kw_top_gate.v"
+  grep -q '^module kw_top_gate$' "$work/kw_top_gate.v" || fail "no module kw_top found in rtl/kw_top.sv"
+  mapfile -t rtl_sources < <(grep -v -e '^\s*+' -e '^\s*#' -e '^\s*$' -e 'rtl/kw_pkg.sv' -e 'rtl/kw_top.sv' rtl/kw_top.f)
+  ((${#rtl_sources[@]} > 0)) || fail "no RTL source in rtl/kw_top.f"
+  sources=(rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "${rtl_sources[@]}" "$work/kw_top_gate.v")
+  subject="the RTL at $build"
 fi
 
-# Build the testbench around the netlist. The property module is left out, because it binds to
-# nets inside the RTL that the netlist does not keep.
+# Build the testbench around the netlist or the RTL. The property modules are left out in both,
+# because they bind to nets inside the RTL that the netlist does not keep.
 grep -v -e 'dv/formal/kw_props.sv' -e 'dv/formal/kw_props_arbiter.sv' "$tb_list" >"$work/tb_gate.f"
-say "building tb_top around the netlist with Verilator, log in $work/sim/build.log"
+say "building tb_top around $subject with Verilator, log in $work/sim/build.log"
 mkdir -p "$work/sim"
 /usr/bin/time -o "$work/sim/build.time" -f "%e %M" timeout 7200 verilator --binary --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   +define+KW_BUILD="$build" +define+KW_RAM_MACRO +define+KW_NETLIST +incdir+rtl --top-module tb_top \
-  -Mdir "$work/sim" -o Vtb_top rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v" \
-  -f "$work/tb_gate.f" >"$work/sim/build.log" 2>&1 || {
+  -Mdir "$work/sim" -o Vtb_top "${sources[@]}" -f "$work/tb_gate.f" >"$work/sim/build.log" 2>&1 || {
   grep -E '^%Error|error:' "$work/sim/build.log" | head -20 || true
   fail "Verilator build, see $work/sim/build.log"
 }
@@ -213,7 +242,7 @@ for entry in $tests; do
   timeout 14400 "$work/sim/Vtb_top" "+TEST=$name" "+SEED=$seed" "+FEED=$out/feed.txt" \
     "+FRAMES=$out/frames.txt" +verilator+rand+reset+2 "+verilator+seed+$seed" $plusargs \
     >"$out/sim.log" 2>&1 || status=$?
-  grep -E '^\[tb\] .*(latency L|records checked)' "$out/sim.log" | sed 's/^/gls:   /' || true
+  grep -E '^\[tb\] .*(latency L|records checked|: line [AB]: |: delayed frames)' "$out/sim.log" | sed 's/^/gls:   /' || true
 
   # Require both the exit status and the pass line, because a crash or time-out can follow the line
   if ((status == 0)) && grep -qE "^\s*TEST PASSED $name\s*$" "$out/sim.log"; then
@@ -226,11 +255,17 @@ for entry in $tests; do
 done
 
 # Collect the reset check
-say "waiting for the reset check"
-wait "$reset_pid" || failed+=("reset")
-reset_pid=""
+if [[ -n $reset_pid ]]; then
+  say "waiting for the reset check"
+  wait "$reset_pid" || failed+=("reset")
+  reset_pid=""
+fi
 
 if ((${#failed[@]})); then
-  fail "${failed[*]} on the netlist of $cells cells at $build"
+  fail "${failed[*]} on $subject"
 fi
-say "passed on the netlist of $cells cells at $build"
+if [[ $design == netlist ]]; then
+  say "passed on $subject"
+else
+  say "passed on $subject, without the reset check"
+fi

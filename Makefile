@@ -83,7 +83,7 @@ help:
 	@echo "make pnr [UNIT=u]        ORFS layout and sign-off of each unit (or one) at the layout build"
 	@echo "make fanout              largest fan-out of each unit at the shipped and layout builds (not in CI)"
 	@echo "make gls                 synthesized kw_top at $(GLS_BUILD): tests in Verilator, reset from X in Icarus"
-	@echo "make gls-rtl             the testbench build and tests of make gls on the RTL, without synthesis"
+	@echo "make gls-rtl             the checks of make gls on the RTL, without synthesis"
 	@echo "make clean               remove $(BUILD_DIR)/"
 
 ci: lint elab test formal coverage-ci mutants
@@ -254,8 +254,8 @@ GLS_TESTS ?= smoke:1 random:1 ab_reset:1 ab_swap:1
 gls:
 	@ulimit -v $(SYNTH_MEMORY_KB); GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls $(NPROC)
 
-# The testbench of make gls, built the same way with the RTL of kw_top in place of the netlist and
-# run on the same tests. Icarus cannot read the RTL, so the reset check is not run.
+# The checks of make gls with the RTL of kw_top in place of the netlist: the same testbench build
+# and tests in Verilator, and the reset check in Icarus on the RTL elaborated flat by Yosys.
 gls-rtl:
 	@GLS_TESTS="$(GLS_TESTS)" scripts/gls.sh $(GLS_BUILD) $(BUILD_DIR)/gls-rtl $(NPROC) rtl
 

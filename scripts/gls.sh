@@ -32,8 +32,8 @@ usage() {
 [[ $design == netlist || $design == rtl ]] || fail "design must be netlist or rtl, not $design"
 
 # Check the tools and files
-tools=(verilator python3 timeout)
-[[ $design == netlist ]] && tools+=(yosys iverilog vvp sta)
+tools=(verilator yosys iverilog vvp python3 timeout)
+[[ $design == netlist ]] && tools+=(sta)
 for tool in "${tools[@]}"; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
@@ -93,22 +93,48 @@ if [[ $design == netlist ]]; then
       printf "%d steps, %.0f s, peak memory %.1f GB", steps, total, peak / 1048576
     }') || fail "no synthesis time in $synth_logs"
   say "synthesis took $synth_usage"
+  reset_sources=("$macro_model" "$netlist" "${cell_models[@]}" "$cell_dir/empty.v")
+else
+  # Elaborate the RTL into one flat Verilog module for Icarus, which cannot read kw_pkg
+  netlist=$work/kw_top_rtl.v
+  say "reset: writing the RTL of kw_top at $build as flat Verilog with Yosys, log in $work/rtl_flat.log"
+  {
+    echo "read_slang -f rtl/kw_top.f $macro_model --top kw_top -D KW_BUILD=$build -D KW_RAM_MACRO --ignore-assertions --unroll-limit 100000"
+    echo "hierarchy -check -top kw_top"
+    echo "proc"
+    echo "flatten"
+    echo "opt_clean -purge"
+    echo "check -assert"
+    echo "write_verilog -noattr $netlist.new"
+  } >"$work/rtl_flat.ys"
+  /usr/bin/time -o "$work/rtl_flat.time" -f "%e %M" timeout 1800 yosys -q -l "$work/rtl_flat.log" \
+    -s "$work/rtl_flat.ys" >/dev/null || fail "reset: Yosys elaboration of the RTL, see $work/rtl_flat.log"
+
+  # Keep the old file when nothing changed, so that the Icarus build stays up to date
+  if cmp -s "$netlist.new" "$netlist"; then
+    rm "$netlist.new"
+  else
+    mv "$netlist.new" "$netlist"
+  fi
+  say "reset: flat RTL written in $(usage "$work/rtl_flat.time")"
+  reset_sources=("$netlist")
 fi
 
-# Check the reset of the netlist from unknown state in Icarus, with the cell models
+# Check the reset of the netlist, with the cell models, or of the flat RTL from unknown state in
+# Icarus
 reset_check() {
   local mode log plusarg summary source status stale=0 result=0
 
-  # Keep the Icarus build when it is newer than the netlist, the testbench and the RAM model
-  for source in "$netlist" dv/gls/tb_gls_reset.sv "$macro_model"; do
+  # Keep the Icarus build when it is newer than its sources and the testbench
+  for source in "${reset_sources[@]}" dv/gls/tb_gls_reset.sv; do
     [[ $work/reset.vvp -nt $source ]] || stale=1
   done
   if ((stale)); then
     say "reset: building the check with Icarus, log in $work/reset.build.log"
     rm -f "$work/reset.vvp"
     /usr/bin/time -o "$work/reset.build.time" -f "%e %M" timeout 1800 iverilog -g2012 \
-      -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "$macro_model" \
-      "$netlist" "${cell_models[@]}" "$cell_dir/empty.v" >"$work/reset.build.log" 2>&1 || {
+      -D KW_RAM_MACRO -s tb_gls_reset -o "$work/reset.vvp" dv/gls/tb_gls_reset.sv "${reset_sources[@]}" \
+      >"$work/reset.build.log" 2>&1 || {
       head -20 "$work/reset.build.log"
       fail "reset: Icarus build, see $work/reset.build.log"
     }
@@ -155,12 +181,13 @@ reset_pid=""
 trap '[[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"' EXIT
 failed=()
 
-if [[ $design == netlist ]]; then
-  # Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
-  # that at KW_CFG_SMALL the Icarus build peaks at about 6 GB and the flattening at about 7 GB.
-  reset_check &
-  reset_pid=$!
+# Run the reset check alongside the flattening and the Verilator build to shorten the run. Note
+# that at KW_CFG_SMALL the Icarus build of the netlist peaks at about 6 GB and the flattening at
+# about 7 GB.
+reset_check &
+reset_pid=$!
 
+if [[ $design == netlist ]]; then
   # Map the cells to their Liberty functions for Verilator, which cannot read the cell models
   say "flattening the netlist into Liberty functions, log in $work/flatten.log"
   {
@@ -193,8 +220,6 @@ if [[ $design == netlist ]]; then
   sources=(rtl/kw_pkg.sv "$macro_model" dv/gls/kw_top.sv "$work/kw_top_gate.v")
   subject="the netlist of $cells cells at $build"
 else
-  say "reset: not run on the RTL, because Icarus cannot read the configuration struct of kw_pkg"
-
   # Rename the RTL of kw_top to the module name of the flat netlist, so that it sits behind the same
   # wrapper. The RAM wrapper maps to the macro model as in the netlist, and the RTL keeps its own
   # assertions, which the netlist lacks.
@@ -255,17 +280,11 @@ for entry in $tests; do
 done
 
 # Collect the reset check
-if [[ -n $reset_pid ]]; then
-  say "waiting for the reset check"
-  wait "$reset_pid" || failed+=("reset")
-  reset_pid=""
-fi
+say "waiting for the reset check"
+wait "$reset_pid" || failed+=("reset")
+reset_pid=""
 
 if ((${#failed[@]})); then
   fail "${failed[*]} on $subject"
 fi
-if [[ $design == netlist ]]; then
-  say "passed on $subject"
-else
-  say "passed on $subject, without the reset check"
-fi
+say "passed on $subject"

@@ -477,9 +477,10 @@ Lines and modes
 ``LINE_CTRL.ENABLE_A`` and ``LINE_CTRL.ENABLE_B`` enable the lines. After reset only line A is
 enabled. Both ports keep ``tready`` high outside reset whatever the enables hold, so neither MAC is
 ever stalled. ``LINE_CTRL`` and ``SEQUENCE_FIELD`` are sampled by each line at the first beat of
-each of its frames. A write whose response is transferred at edge b applies to a frame whose first
-beat is captured at edge f if b + 4 <= f, and not if the write's data was transferred at or after
-f. In between the order is free. The sample decides how the frame is handled, to its end.
+each of its frames. A write takes effect at edge v - 1, where v is the edge before the first edge
+at which its ``s_axil_bvalid`` is sampled high, so it applies to a frame whose first beat is
+captured at v - 1 or later and not to one captured at v - 2 or before. The sample decides how the
+frame is handled, to its end.
 
 * A frame of a line that is disabled in its sample is ignored. It is counted nowhere, never enters
   the merged stream and does not restart the line's idle timer.
@@ -493,8 +494,16 @@ With only line A enabled, every frame passes straight through, and the block beh
 single-line engine, cycle for cycle, at every port and register except the new registers. The same
 holds for line B alone on ``s_axis_b``. With both lines disabled, nothing enters the merged stream.
 
-When a write clears the enable of a line, the frames of that line that wait in its buffer are
-dropped without a count, and a frame of that line that holds the merged stream continues. A write
+When a write clears the enable of a line, the frames of that line that wait in its buffer at edge
+v are dropped there without a count, and no play of that line starts at v or later. A frame that
+rule 8 of `Merged stream`_ drops at v is still counted by that rule. A frame of that line that
+holds the merged stream at v - 1, passing through or playing, continues and is counted as usual, to
+its last beat or until it is cut, preempted or found to have no channel. If it is preempted at an
+edge t >= v - 1, it never waits again. It is dropped at t + 1 where rules 6 and 7 drop a preempted
+holder, and otherwise at t + 2 without a count, unless rule 8 drops and counts it there. The frames
+of that line that were taken before v - 1 keep their sample, so the rest of their beats is still
+written into the buffer, counted in ``RX_*`` and noted for the lead, and a frame among them that
+reaches its 97th beat is counted in ``LINE_OVERFLOW`` even when it was already dropped. A write
 of ``LINE_CTRL`` that leaves both lines enabled when one or none was before resyncs every channel,
 in the same way as a ``RESYNC`` write of 0xFFFF (see `Windows and verdicts`_).
 
@@ -616,11 +625,15 @@ come first, and then the rules are applied in this order.
    stream to its last beat.
 5. Waiting. A frame that neither passes through nor preempts waits in its buffer.
 6. No channel. A frame is known to have no channel at the capture edge k of its sequence beat at
-   its port, or of its last beat when it has no sequence beat or ends before it. If it waits then, it is
-   dropped and never played. If it is playing then, it leaves the stream, and its last merged beat
-   is its latest beat that entered at or before k. If it holds the stream after passing through, it
-   keeps it to its last beat unless it is preempted. Apart from ``LINE_CUT``, a frame without a
-   channel is not counted in the arbiter counters.
+   its port, or of its last beat when it has no sequence beat or ends before it. If it still waits
+   at k, it is not a candidate of rule 1 after k, a first beat of its line at k waits behind it,
+   and it is released at k + 1. If it is playing at k, it leaves the stream, and its last merged
+   beat is its latest beat that entered at or before k. A play that starts at k is playing at k, so
+   its first beat enters at k and is its last merged beat, and a first beat of the leading line at
+   k that preempts it does not count it in ``LINE_CUT``. The stream is then free from k + 1, and
+   the next play can start at k + 2 (rule 1). If it holds the stream after passing through, it
+   keeps it to its last beat unless it is preempted. Apart from ``LINE_CUT`` and ``LINE_OVERFLOW``,
+   a frame without a channel is not counted in the arbiter counters.
 7. Errored waiting frame. A waiting frame whose last beat arrived with the FCS-error flag is never
    played and is dropped without a count. Let the last beat be captured at edge x. The frame is
    dropped at edge x + 2 and still waits at x + 1, so a first beat of its line at x + 1 waits
@@ -762,7 +775,10 @@ edges or more after a release sees the space of the released frame free, and one
 release edge or before does not. In between the order is free.
 
 A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture edge c of its
-97th beat, once, and nothing more of it is written. If it waits then, it is dropped and never played.
+97th beat, once, and nothing more of it is written. A frame whose sequence beat, which always comes
+before its 97th beat, showed that it has no channel is not counted. A frame without a sequence beat
+is known to have no channel only at its last beat, so it is counted. A frame dropped at its first
+beat for a full buffer is counted there and not again. If it waits then, it is dropped and never played.
 When it is the first candidate of rule 1 of `Merged stream`_ at that edge, no play starts at that
 edge, so the stream is still free there for rule 2, and the next play can start at c + 1. If it
 passes through or is played, it leaves the merged stream after its 96th merged beat. When it was
@@ -1346,8 +1362,7 @@ Requests that meet
      - the frame is finished under the setting its line sampled at its first beat, and the new
        setting applies from the line's next first beat, with the timing of `Lines and modes`_
    * - ``LINE_CTRL`` write that clears the enable of a line with waiting frames
-     - the waiting frames are dropped without a count, and a frame of that line that holds the
-       stream continues to its end
+     - as given in `Lines and modes`_, from the edge v - 1 at which the write takes effect
    * - ``LINE_CTRL`` write that enables the second line and a verdict at about the same time
      - as for ``RESYNC`` of every channel
    * - errored last beat of a copy judged new and the verdict of its twin

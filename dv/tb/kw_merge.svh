@@ -852,8 +852,8 @@ class kw_merge;
       lead_moves++;
     end
 
-    // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
-    // it goes ahead of a first beat at this edge
+    // Play the first candidate: the oldest waiting frame of the line that led at the last edge, else
+    // of the other line. It goes ahead of a first beat at this edge.
     if (holder == null && holder_last <= now - play_gap) begin
       kw_merge_frame frame;
 
@@ -867,9 +867,12 @@ class kw_merge;
         foreach (waiting[i]) begin
           if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
         end
-        // A frame whose 97th beat arrives at this edge is dropped, and the play goes to another candidate
-        if (oldest != null && oldest.first_edge() + play_delay <= now && !reaches_limit(oldest)) frame = oldest;
+        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
       end
+
+      // A first candidate whose 97th beat arrives at this edge is dropped, and no play starts here,
+      // so the stream stays free for a first beat and the next play can start at the next edge
+      if (frame != null && reaches_limit(frame)) frame = null;
       if (frame != null) begin
         if (frame.fcs_error && frame.last_edge() < now) begin
           note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));

@@ -1997,6 +1997,89 @@ def gen_ab_overlong(rng):
     return feed, stim
 
 
+def chain(edge, port, start, end):
+    """Frames back to back on one line from edge start to the last beat at edge end, each judged new
+    from the numbers that reserve() left unmarked, so the stream is never free for a play."""
+    while start <= end:
+        beats = end - start + 1
+        if beats > 40:
+            beats = edge.rng.randrange(16, 31)
+            if end - start + 1 - beats < 10:
+                beats = end - start + 1 - 10
+        edge.put(port, start, edge.sized(beats, number=edge.unmarked.pop(0)))
+        start += beats
+
+
+def reserve(edge, port, t, count=24):
+    """A datagram on one line alone, numbered count past the newest, so that it ends good, gives that
+    line the lead and leaves the numbers before it unmarked inside the window. Those numbers are
+    older than the newest, so the frames that carry them are judged new and move no lead."""
+    first = edge.lines.number[edge.channel]
+    edge.put(port, t, edge.sized(6, number=first + count))
+    edge.lines.number[edge.channel] = first + count + 1
+    edge.unmarked = list(range(first, first + count))
+    return first + count
+
+
+def gen_ab_play_drop(rng):
+    """A waiting frame of more than 96 beats whose 97th beat arrives at an edge at which a play can
+    start, as the first candidate with a frame of the other line waiting, with a first beat at that
+    edge, and behind an earlier waiting frame of its own line or of the other line.
+
+    Frames of one line pass through back to back, each judged new, so the stream is never free for
+    a play while frame X and the long frame O behind it wait on the other line. When the chain ends
+    at edge y, X is played from y + 2 and holds the stream to y + len(X) + 1, so the next play can
+    start at c = y + len(X) + 3, at which O's 97th beat is captured."""
+    feed, stim, prof, lines = ab_feed(rng)
+    feed.options["expect_play_drop"] = 1
+    edge = EdgePlacer(lines)
+    for _ in range(6):
+        lines.datagram(channel=edge.channel, skew=4)
+
+    def long_frame():
+        return edge.sized(rng.randrange(100, 131), number=edge.unmarked.pop(0), count=8)
+
+    for lead in (0, 1):
+        other = 1 - lead
+        # O on the leading line: the other line waits (W), sends a first beat at c (Z), or both, and
+        # O's 97th beat comes one edge before, at or one edge after c
+        cases = [("waits", delta) for delta in (-1, 0, 1)] + [("first beat", 0), ("both", 0)]
+        # O on the other line: a first beat of the leading line at c, or its waiting frame W ahead of O
+        cases += [("lead first beat", 0), ("lead waits", 0), ("own line", 0)]
+        for form, delta in cases:
+            t = edge.block()
+            reserve(edge, lead, t)
+            u = t + 60
+            x_line = lead if form in ("waits", "first beat", "both", "own line") else other
+            y_line = 1 - x_line
+            x_beats = rng.randrange(8, 21)
+            x_start = u + 40 + delta
+            if form == "own line":
+                # The chain runs to c - 2, so X still waits at c and plays there ahead of O
+                y = x_start + x_beats + 94
+            else:
+                y = x_start + 93 - delta
+            c = y + x_beats + 3 if form != "own line" else y + 2
+            # A frame of the chain starts six edges before X, so X's first beat comes after its verdict
+            chain(edge, y_line, u, x_start - 7)
+            chain(edge, y_line, x_start - 6, y)
+            edge.put(x_line, x_start, edge.sized(x_beats, number=edge.unmarked.pop(0)))
+            edge.put(x_line, x_start + x_beats, long_frame())
+            if form in ("waits", "both"):
+                edge.put(y_line, y + 2, edge.sized(6, number=edge.unmarked.pop(0)))
+            if form == "lead waits":
+                # After X's verdict, so that this first beat of the leading line does not preempt X
+                edge.put(y_line, y + 7, edge.sized(5, number=edge.unmarked.pop(0)))
+            if form in ("first beat", "both", "lead first beat"):
+                edge.put(y_line, c, edge.sized(8, number=edge.unmarked.pop(0)))
+
+    # Ordinary traffic after the long frames
+    lines.cursor = edge.block()
+    for _ in range(10):
+        lines.datagram(skew=4)
+    return feed, stim
+
+
 def gen_ab_enable(rng):
     feed, stim, prof, lines = ab_feed(rng)
     feed.options["lines"] = 1
@@ -2477,6 +2560,7 @@ TESTS = {
     "ab_idle_limit": gen_ab_idle_limit,
     "ab_overflow": gen_ab_overflow,
     "ab_overlong": gen_ab_overlong,
+    "ab_play_drop": gen_ab_play_drop,
     "ab_enable": gen_ab_enable,
     "ab_reset": gen_ab_traffic,
     "ab_swap": gen_ab_swap,

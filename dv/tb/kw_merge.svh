@@ -148,6 +148,19 @@ class kw_merge_beat;
   int unsigned   pass;
 endclass
 
+// A waiting frame whose 97th beat arrives at an edge at which a play can start
+class kw_merge_limit_play;
+  longint        at;
+  kw_merge_frame frame;
+  // Frame that started playing at this edge, null when the waiting frame was the first candidate
+  kw_merge_frame played;
+  bit            other_waits;
+  bit            own_waits;
+  // Lines with a first beat captured at this edge, and those of them that passed through
+  bit            [1:0] first_beat;
+  bit            [1:0] passed;
+endclass
+
 // An ambiguity of the specification that the stimulus reached
 class kw_merge_free_order;
   longint at;
@@ -162,6 +175,8 @@ endclass
 // and accepted(); beats[] lists the merged stream in order; counters, lost[], newest[], seeded,
 // lead, down, longest_wait and down_events[] give the status. Edges are capture edges at the ports.
 // free_orders[] lists points where the specification leaves the order free and the model chose.
+// limit_plays[] lists the waiting frames whose 97th beat arrived at an edge at which a play could
+// start.
 // A waiting copy dropped because its number was already received has received_drop set, its
 // verdict and verdict_edge the edge of the drop, and no merged beat of its own after that.
 class kw_merge;
@@ -189,6 +204,7 @@ class kw_merge;
   // Prediction
   kw_merge_beat          beats                 [$];
   kw_merge_free_order    free_orders           [$];
+  kw_merge_limit_play    limit_plays           [$];
   longint                down_events           [2]   [$];
   longint                counters              [2]   [MERGE_COUNTERS];
   longint                lost                  [];
@@ -289,6 +305,7 @@ class kw_merge;
     longest_wait = 0;
     beats.delete();
     free_orders.delete();
+    limit_plays.delete();
   endfunction
 
   // Settings, from the edge at which the arbiter acts on them
@@ -618,6 +635,26 @@ class kw_merge;
     return frame.dual && frame.beats() > frame_beats && frame.capture[frame_beats] == now;
   endfunction
 
+  // Note every waiting frame whose 97th beat arrives at an edge at which a play can start, with
+  // the first candidate of that play
+  function void note_limit_plays(kw_merge_frame first);
+    foreach (waiting[i]) begin
+      kw_merge_limit_play item;
+
+      if (!reaches_limit(waiting[i])) continue;
+      item = new();
+      item.at = now;
+      item.frame = waiting[i];
+      item.played = waiting[i] == first ? null : first;
+      foreach (waiting[k]) begin
+        if (waiting[k] == waiting[i]) continue;
+        if (waiting[k].line == waiting[i].line) item.own_waits = 1;
+        else item.other_waits = 1;
+      end
+      limit_plays.push_back(item);
+    end
+  endfunction
+
   // Has the holder been judged, or for a holder without a number, has it ended
   function bit holder_judged();
     if (holder.numbered()) return holder.merged[holder.sequence_beat] >= 0;
@@ -872,6 +909,7 @@ class kw_merge;
 
       // A first candidate whose 97th beat arrives at this edge is dropped, and no play starts here,
       // so the stream stays free for a first beat and the next play can start at the next edge
+      note_limit_plays(frame);
       if (frame != null && reaches_limit(frame)) frame = null;
       if (frame != null) begin
         if (frame.fcs_error && frame.last_edge() < now) begin
@@ -967,6 +1005,15 @@ class kw_merge;
         take_stream(frame, MERGE_PASSING);
       end else begin
         wait_or_drop(frame);
+      end
+    end
+
+    // First beats at an edge noted for a 97th beat, and whether they passed through
+    foreach (limit_plays[i]) begin
+      if (limit_plays[i].at != now) continue;
+      foreach (starting[k]) begin
+        limit_plays[i].first_beat[starting[k].line] = 1;
+        if (holder == starting[k] && starting[k].passed) limit_plays[i].passed[starting[k].line] = 1;
       end
     end
 

@@ -356,6 +356,7 @@
     check_no_wait();
     if (feed.option("expect_overflow") != 0) check_overflow_cases();
     if (feed.option("expect_overlong") != 0) check_overlong_cases();
+    if (feed.option("expect_play_drop") != 0) check_play_drop_cases();
     check_write_windows();
   endtask
 
@@ -460,6 +461,56 @@
         string kind = {kinds[i], twin ? " with a twin" : " alone"};
         if (!seen.exists(kind)) board.error({"stimulus: no dual-line frame past 96 beats ", kind});
       end
+  endfunction
+
+  function automatic string line_names(bit [1:0] lines);
+    case (lines)
+      2'b01: return "line A";
+      2'b10: return "line B";
+      2'b11: return "both lines";
+      default: return "no line";
+    endcase
+  endfunction
+
+  // Waiting frames whose 97th beat arrives at an edge at which a play can start. As the first
+  // candidate, no play starts there, with a frame of the other line waiting or a first beat at a
+  // port in that edge. Behind an earlier frame of its own line, that frame plays there. A second
+  // waiting frame of its own line cannot stand behind the first candidate, because the frames of a
+  // line wait in arrival order.
+  function automatic void check_play_drop_cases();
+    int unsigned seen[string];
+    string forms[$] = '{"first candidate, a frame of the other line waiting", "first candidate, a first beat at that edge",
+                        "behind an earlier frame of its own line"};
+    foreach (merge.limit_plays[i]) begin
+      kw_merge_limit_play item = merge.limit_plays[i];
+      string line = item.frame.line == 0 ? "A" : "B";
+      longint next_play = -1;
+      string found[$];
+      foreach (merge.beats[k])
+        if (merge.beats[k].at > item.at && merge.beats[k].first && next_play < 0) next_play = merge.beats[k].at;
+      if (item.played == null) begin
+        if (item.own_waits) board.error($sformatf("model: %s is the first candidate at edge %0d behind a waiting frame of its line",
+                                                  item.frame.describe(), item.at));
+        if (item.other_waits) found.push_back(forms[0]);
+        if (item.first_beat != 0) found.push_back(forms[1]);
+        if (found.size() == 0) found.push_back("first candidate alone");
+      end else if (item.played.line == item.frame.line) found.push_back(forms[2]);
+      else found.push_back("behind a frame of the other line");
+      foreach (found[k]) begin
+        string key = {found[k], ", line ", line};
+        if (!seen.exists(key)) seen[key] = 0;
+        seen[key]++;
+      end
+      $display("[tb] play drop: %s reaches its 97th beat at offset %0d (%s), first beats at that edge on %s, passed through on %s, next merged first beat %0d edges later",
+               item.frame.describe(), item.at - ab_base, found[0], line_names(item.first_beat), line_names(item.passed),
+               next_play < 0 ? -1 : next_play - item.at);
+    end
+    foreach (seen[key]) $display("[tb] play drop: %0d times %s", seen[key], key);
+    foreach (forms[i]) begin
+      bit reached = 0;
+      foreach (seen[key]) if (key.substr(0, forms[i].len() - 1) == forms[i]) reached = 1;
+      if (!reached) board.error({"stimulus: no waiting frame reached its 97th beat as ", forms[i]});
+    end
   endfunction
 
   // No first beat may fall where a LINE_CTRL write's order is free, no verdict or sequence beat

@@ -1897,8 +1897,9 @@ def gen_ab_idle_limit(rng):
 
 
 def gen_ab_overflow(rng):
-    """Each line's buffer filled on purpose, by frames count and by beats, and a frame of more
-    than 96 beats on each line alone."""
+    """Each line's buffer filled on purpose, by frames count and by beats, a frame of more than 96
+    beats on each line alone, and frames of more than 96 beats whose 97th beat comes after their
+    release."""
     feed, stim, prof, lines = ab_feed(rng)
     feed.options["expect_overflow"] = 1
     edge = EdgePlacer(lines)
@@ -1925,6 +1926,9 @@ def gen_ab_overflow(rng):
         msgs = [prof.message(length=200) for _ in range(8)]
         lines.cursor = t
         lines.datagram(messages=msgs, lose=(1 - busy, busy))
+    feed.options["expect_released_overflow"] = 1
+    released_overlong(edge)
+    lines.cursor = edge.block()
     for _ in range(10):
         lines.datagram(skew=4)
     return feed, stim
@@ -2019,6 +2023,27 @@ def reserve(edge, port, t, count=24):
     edge.lines.number[edge.channel] = first + count + 1
     edge.unmarked = list(range(first, first + count))
     return first + count
+
+
+def released_overlong(edge):
+    """Frames of more than 96 beats on each line whose 97th beat comes after their release: one that
+    passes through and is judged new, one cut at a duplicate verdict and one at a stale verdict, and
+    one that waits behind the other line's frame and is dropped as already received."""
+    rng = edge.rng
+
+    def long_frame(number):
+        return edge.sized(rng.randrange(100, 131), number=number, count=8)
+
+    for line in (0, 1):
+        other = 1 - line
+        t = edge.block()
+        received = reserve(edge, line, t)
+        edge.put(line, t + 60, long_frame(edge.unmarked.pop(0)))
+        edge.put(line, edge.block(), long_frame(received))
+        edge.put(line, edge.block(), long_frame((received - 200) & 0xFFFFFFFF))
+        t = edge.block()
+        edge.put(other, t, edge.sized(20, number=edge.unmarked.pop(0)))
+        edge.put(line, t + 6, long_frame(received))
 
 
 def gen_ab_play_drop(rng):

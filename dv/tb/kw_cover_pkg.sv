@@ -48,6 +48,7 @@ package kw_cover_pkg;
     bit delayed;
     bit overflow;
     int drop;
+    int release_kind;
     bit lead;
     bit twin_errored;
     int held_end;
@@ -285,6 +286,22 @@ package kw_cover_pkg;
       x_line_drop: cross cp_line, cp_drop;
     endgroup
 
+    // A dual-line frame counted in LINE_OVERFLOW at a 97th beat after its release, by how it was
+    // released (1 judged new while passing through, 2 cut at its verdict, 3 dropped waiting as
+    // already received)
+    covergroup cg_line_released_overflow;
+      cp_line: coverpoint line {
+        bins line_a = {0};
+        bins line_b = {1};
+      }
+      cp_release: coverpoint release_kind {
+        bins judged_new = {1};
+        bins cut_at_verdict = {2};
+        bins already_received = {3};
+      }
+      x_line_release: cross cp_line, cp_release;
+    endgroup
+
     covergroup cg_lead_change;
       cp_lead: coverpoint lead {
         bins to_a = {0};
@@ -311,6 +328,7 @@ package kw_cover_pkg;
       cg_line_verdict = new();
       cg_line_merge = new();
       cg_line_drop = new();
+      cg_line_released_overflow = new();
       cg_lead_change = new();
       cg_held_twin = new();
       cg_line_down = new();
@@ -526,6 +544,14 @@ package kw_cover_pkg;
     c.cg_line_verdict.sample();
     c.cg_line_merge.sample();
     if (drop != 0) c.cg_line_drop.sample();
+  endfunction
+
+  function automatic void cover_released_overflow(int line, int kind);
+    kw_cover c = cov();
+    if (cover_muted) return;
+    c.line = line;
+    c.release_kind = kind;
+    c.cg_line_released_overflow.sample();
   endfunction
 
   function automatic void cover_lead_change(bit lead);

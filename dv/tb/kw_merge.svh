@@ -24,6 +24,14 @@ typedef enum int {
   MERGE_DROPPED
 } kw_merge_state_e;
 
+// Where a dual-line frame stands when its 97th beat is captured
+typedef enum int {
+  MERGE_LIMIT_NONE,
+  MERGE_LIMIT_WAITING,
+  MERGE_LIMIT_HELD,
+  MERGE_LIMIT_RELEASED
+} kw_merge_limit_e;
+
 // Per-line counters, indexed as the CNT_LINE_* counters
 typedef enum int {
   MERGE_ACCEPTED,
@@ -52,6 +60,7 @@ class kw_merge_frame;
   kw_merge_verdict_e verdict;
   longint            verdict_edge;
   bit                overflow;
+  kw_merge_limit_e   limit_status;
   bit                played;
   bit                buffered;
   longint            pass_start;
@@ -79,6 +88,7 @@ class kw_merge_frame;
     drop_due = -1;
     release_low = -1;
     release_high = -1;
+    limit_status = MERGE_LIMIT_NONE;
   endfunction
 
   function int unsigned beats();
@@ -176,7 +186,7 @@ endclass
 // lead, down, longest_wait and down_events[] give the status. Edges are capture edges at the ports.
 // free_orders[] lists points where the specification leaves the order free and the model chose.
 // limit_plays[] lists the waiting frames whose 97th beat arrived at an edge at which a play could
-// start.
+// start, and a frame's limit_status tells where it stood at its 97th beat.
 // A waiting copy dropped because its number was already received has received_drop set, its
 // verdict and verdict_edge the edge of the drop, and no merged beat of its own after that.
 class kw_merge;
@@ -953,6 +963,9 @@ class kw_merge;
         if (i == int'(frame_beats) && !frame.overflow) begin
           frame.overflow = 1;
           counters[l][MERGE_OVERFLOWS]++;
+          if (frame.state == MERGE_WAITING) frame.limit_status = MERGE_LIMIT_WAITING;
+          else if (frame.release_low >= 0 && frame.release_low <= now) frame.limit_status = MERGE_LIMIT_RELEASED;
+          else frame.limit_status = MERGE_LIMIT_HELD;
           if (frame.state == MERGE_WAITING) drop_at(frame, now + 1);
         end
       end

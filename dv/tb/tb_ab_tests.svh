@@ -357,6 +357,7 @@
     if (feed.option("expect_overflow") != 0) check_overflow_cases();
     if (feed.option("expect_overlong") != 0) check_overlong_cases();
     if (feed.option("expect_play_drop") != 0) check_play_drop_cases();
+    if (feed.option("expect_released_overflow") != 0) check_released_overflow();
     check_write_windows();
   endtask
 
@@ -511,6 +512,36 @@
       foreach (seen[key]) if (key.substr(0, forms[i].len() - 1) == forms[i]) reached = 1;
       if (!reached) board.error({"stimulus: no waiting frame reached its 97th beat as ", forms[i]});
     end
+  endfunction
+
+  // Frames counted in LINE_OVERFLOW at a 97th beat that came after their release: judged new while
+  // passing through, cut at a duplicate or stale verdict, or dropped waiting as already received
+  function automatic void check_released_overflow();
+    int unsigned seen[string];
+    string kinds[$] = '{"judged new", "cut at its verdict", "dropped as already received"};
+    foreach (merge.frames[i]) begin
+      kw_merge_frame mf = merge.frames[i];
+      string kind = released_kind(mf);
+      if (kind == "") continue;
+      kind = {kind, ", line ", mf.line == 0 ? "A" : "B"};
+      if (!seen.exists(kind)) seen[kind] = 0;
+      seen[kind]++;
+    end
+    foreach (seen[kind]) $display("[tb] released overflow: %0d frames %s", seen[kind], kind);
+    foreach (kinds[i])
+      for (int l = 0; l < 2; l++) begin
+        string kind = {kinds[i], ", line ", l == 0 ? "A" : "B"};
+        if (!seen.exists(kind)) board.error({"stimulus: no frame reached its 97th beat after its release, ", kind});
+      end
+  endfunction
+
+  // How a frame released before its 97th beat left, or "" for any other frame
+  function automatic string released_kind(kw_merge_frame mf);
+    if (mf.limit_status != MERGE_LIMIT_RELEASED) return "";
+    if (mf.received_drop) return "dropped as already received";
+    if (mf.verdict == MERGE_NEW) return "judged new";
+    if (mf.verdict inside {MERGE_DUPLICATE, MERGE_STALE}) return "cut at its verdict";
+    return "released otherwise";
   endfunction
 
   // No first beat may fall where a LINE_CTRL write's order is free, no verdict or sequence beat
@@ -725,4 +756,10 @@
     cover_line_frame(mf.line, verdict, mf.passes > 0 && !mf.played, mf.played, mf.cuts > 0,
                      mf.passes > 0 && !mf.received_drop && mf.verdict inside {MERGE_DUPLICATE, MERGE_STALE}, mf.delayed,
                      mf.overflow, drop);
+    case (released_kind(mf))
+      "judged new": cover_released_overflow(mf.line, 1);
+      "cut at its verdict": cover_released_overflow(mf.line, 2);
+      "dropped as already received": cover_released_overflow(mf.line, 3);
+      default: ;
+    endcase
   endfunction

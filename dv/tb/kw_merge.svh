@@ -24,6 +24,14 @@ typedef enum int {
   MERGE_DROPPED
 } kw_merge_state_e;
 
+// Where a dual-line frame stands when its 97th beat is captured
+typedef enum int {
+  MERGE_LIMIT_NONE,
+  MERGE_LIMIT_WAITING,
+  MERGE_LIMIT_HELD,
+  MERGE_LIMIT_RELEASED
+} kw_merge_limit_e;
+
 // Per-line counters, indexed as the CNT_LINE_* counters
 typedef enum int {
   MERGE_ACCEPTED,
@@ -52,6 +60,7 @@ class kw_merge_frame;
   kw_merge_verdict_e verdict;
   longint            verdict_edge;
   bit                overflow;
+  kw_merge_limit_e   limit_status;
   bit                played;
   bit                buffered;
   longint            pass_start;
@@ -79,6 +88,7 @@ class kw_merge_frame;
     drop_due = -1;
     release_low = -1;
     release_high = -1;
+    limit_status = MERGE_LIMIT_NONE;
   endfunction
 
   function int unsigned beats();
@@ -148,6 +158,19 @@ class kw_merge_beat;
   int unsigned   pass;
 endclass
 
+// A waiting frame whose 97th beat arrives at an edge at which a play can start
+class kw_merge_limit_play;
+  longint        at;
+  kw_merge_frame frame;
+  // Frame that started playing at this edge, null when the waiting frame was the first candidate
+  kw_merge_frame played;
+  bit            other_waits;
+  bit            own_waits;
+  // Lines with a first beat captured at this edge, and those of them that passed through
+  bit            [1:0] first_beat;
+  bit            [1:0] passed;
+endclass
+
 // An ambiguity of the specification that the stimulus reached
 class kw_merge_free_order;
   longint at;
@@ -162,6 +185,8 @@ endclass
 // and accepted(); beats[] lists the merged stream in order; counters, lost[], newest[], seeded,
 // lead, down, longest_wait and down_events[] give the status. Edges are capture edges at the ports.
 // free_orders[] lists points where the specification leaves the order free and the model chose.
+// limit_plays[] lists the waiting frames whose 97th beat arrived at an edge at which a play could
+// start, and a frame's limit_status tells where it stood at its 97th beat.
 // A waiting copy dropped because its number was already received has received_drop set, its
 // verdict and verdict_edge the edge of the drop, and no merged beat of its own after that.
 class kw_merge;
@@ -189,6 +214,7 @@ class kw_merge;
   // Prediction
   kw_merge_beat          beats                 [$];
   kw_merge_free_order    free_orders           [$];
+  kw_merge_limit_play    limit_plays           [$];
   longint                down_events           [2]   [$];
   longint                counters              [2]   [MERGE_COUNTERS];
   longint                lost                  [];
@@ -289,6 +315,7 @@ class kw_merge;
     longest_wait = 0;
     beats.delete();
     free_orders.delete();
+    limit_plays.delete();
   endfunction
 
   // Settings, from the edge at which the arbiter acts on them
@@ -618,6 +645,26 @@ class kw_merge;
     return frame.dual && frame.beats() > frame_beats && frame.capture[frame_beats] == now;
   endfunction
 
+  // Note every waiting frame whose 97th beat arrives at an edge at which a play can start, with
+  // the first candidate of that play
+  function void note_limit_plays(kw_merge_frame first);
+    foreach (waiting[i]) begin
+      kw_merge_limit_play item;
+
+      if (!reaches_limit(waiting[i])) continue;
+      item = new();
+      item.at = now;
+      item.frame = waiting[i];
+      item.played = waiting[i] == first ? null : first;
+      foreach (waiting[k]) begin
+        if (waiting[k] == waiting[i]) continue;
+        if (waiting[k].line == waiting[i].line) item.own_waits = 1;
+        else item.other_waits = 1;
+      end
+      limit_plays.push_back(item);
+    end
+  endfunction
+
   // Has the holder been judged, or for a holder without a number, has it ended
   function bit holder_judged();
     if (holder.numbered()) return holder.merged[holder.sequence_beat] >= 0;
@@ -852,8 +899,8 @@ class kw_merge;
       lead_moves++;
     end
 
-    // Play the oldest waiting frame of the line that led at the last edge, else of the other line;
-    // it goes ahead of a first beat at this edge
+    // Play the first candidate: the oldest waiting frame of the line that led at the last edge, else
+    // of the other line. It goes ahead of a first beat at this edge.
     if (holder == null && holder_last <= now - play_gap) begin
       kw_merge_frame frame;
 
@@ -867,9 +914,13 @@ class kw_merge;
         foreach (waiting[i]) begin
           if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
         end
-        // A frame whose 97th beat arrives at this edge is dropped, and the play goes to another candidate
-        if (oldest != null && oldest.first_edge() + play_delay <= now && !reaches_limit(oldest)) frame = oldest;
+        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
       end
+
+      // A first candidate whose 97th beat arrives at this edge is dropped, and no play starts here,
+      // so the stream stays free for a first beat and the next play can start at the next edge
+      note_limit_plays(frame);
+      if (frame != null && reaches_limit(frame)) frame = null;
       if (frame != null) begin
         if (frame.fcs_error && frame.last_edge() < now) begin
           note_free($sformatf("errored last beat of %s and the start of its play", frame.describe()));
@@ -912,6 +963,9 @@ class kw_merge;
         if (i == int'(frame_beats) && !frame.overflow) begin
           frame.overflow = 1;
           counters[l][MERGE_OVERFLOWS]++;
+          if (frame.state == MERGE_WAITING) frame.limit_status = MERGE_LIMIT_WAITING;
+          else if (frame.release_low >= 0 && frame.release_low <= now) frame.limit_status = MERGE_LIMIT_RELEASED;
+          else frame.limit_status = MERGE_LIMIT_HELD;
           if (frame.state == MERGE_WAITING) drop_at(frame, now + 1);
         end
       end
@@ -964,6 +1018,15 @@ class kw_merge;
         take_stream(frame, MERGE_PASSING);
       end else begin
         wait_or_drop(frame);
+      end
+    end
+
+    // First beats at an edge noted for a 97th beat, and whether they passed through
+    foreach (limit_plays[i]) begin
+      if (limit_plays[i].at != now) continue;
+      foreach (starting[k]) begin
+        limit_plays[i].first_beat[starting[k].line] = 1;
+        if (holder == starting[k] && starting[k].passed) limit_plays[i].passed[starting[k].line] = 1;
       end
     end
 

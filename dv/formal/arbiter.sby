@@ -2,7 +2,8 @@
 # k-induction at depth 6 from reset, not a bounded proof, so it covers runs of any length. The
 # cut points free the verdicts of kw_arbiter_window, its checks of waiting copies and the lead,
 # which also sets the play order between the lines; arbiter_window.sby proves the window behind
-# them. The cover task reaches the last beat of a played 32-beat frame at step 35.
+# them. The prove task runs on bitwuzla and the cover task on yices, the faster of the two for
+# each. The cover task reaches the last beat of a played 32-beat frame at step 35.
 
 [tasks]
 prove
@@ -15,7 +16,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang kw_fv_assert.sv kw_fv_assume.sv kw_fv_cover.sv kw_fv_reset.sv

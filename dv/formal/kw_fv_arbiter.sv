@@ -2,9 +2,7 @@
 
 module kw_fv_arbiter
   import kw_pkg::*;
-#(
-    parameter kw_cfg_t CFG = KW_CFG_FORMAL
-) (
+(
     clk,
     rst_n,
     gcfg_a,
@@ -17,6 +15,22 @@ module kw_fv_arbiter
     frame_b,
     acfg
 );
+
+`ifdef KW_FV_QUEUE
+  // Give each line buffer 128 beats. A frame is taken only with room for its longest size of 96
+  // beats, so the buffer of 32 beats at the proof build holds one frame at a time, and 128 is the
+  // smallest power of two with room for a second frame behind a waiting one.
+  function automatic kw_cfg_t queue_build();
+    kw_cfg_t build;
+    build = KW_CFG_FORMAL;
+    build.line_buffer_beats = 128;
+    return build;
+  endfunction
+
+  localparam kw_cfg_t CFG = queue_build();
+`else
+  localparam kw_cfg_t CFG = KW_CFG_FORMAL;
+`endif
 
   `include "kw_types.svh"
 
@@ -248,6 +262,7 @@ module kw_fv_arbiter
   index_t    [Lines-1:0][    Frames-1:0] written;
   logic      [Lines-1:0][    Frames-1:0] numbered;
   logic      [Lines-1:0][    Frames-1:0] overlong;
+  logic      [Lines-1:0][    Frames-1:0] errored;
   index_t    [Lines-1:0][    Frames-1:0] sequence_index;
   logic      [Lines-1:0]                 port_entry_valid;
   logic      [Lines-1:0][EntryWidth-1:0] port_entry;
@@ -293,6 +308,7 @@ module kw_fv_arbiter
     assign written[l] = u_arbiter.g_line[l].u_line.written_q;
     assign numbered[l] = u_arbiter.g_line[l].u_line.numbered_q;
     assign overlong[l] = u_arbiter.g_line[l].u_line.overlong_q;
+    assign errored[l] = u_arbiter.g_line[l].u_line.errored_q;
     assign sequence_index[l] = u_arbiter.g_line[l].u_line.sequence_index_q;
     assign port_entry_valid[l] = u_arbiter.g_line[l].u_line.port_entry_valid_q;
     assign port_entry[l] = u_arbiter.g_line[l].u_line.port_entry_q;
@@ -619,23 +635,28 @@ module kw_fv_arbiter
         started[l] == sequence_started[l] && (!started[l] || port_index[l] >= IndexWidth'(3)) &&
         !(port_held && numbered[l][port_entry[l]] && !sequence_passed[l]);
 
-    // A held entry has 1 to 32 beats, and a numbered one its sequence beat at beat 3 or later
+    // A held entry has 1 beat to the longest size, a numbered one its sequence beat at beat 3 or
+    // later, and one known to have ended errored is in the stream, because a waiting one is
+    // dropped at once
     for (genvar k = 0; k < Frames; k++) begin : g_entry
       logic [EntryWidth-1:0] age;
 
       assign entry_sizes[l][k] =
           (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats))) &&
           (!numbered[l][k] ||
-           (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k]));
+           (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k])) &&
+          !(held[l][k] && errored[l][k] && !stream[l][k]);
 
       assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
       assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
     end
 
-    // The port follows its held frame past the longest size, and a play is armed for a drop only
-    // on its first beat, while the port frame has every beat written and goes on
+    // The port follows its held frame, the newest in the ring, past the longest size, and a play
+    // is armed for a drop only on its first beat, while the port frame has every beat written and
+    // goes on
     assign port_held_kept[l] = (!port_entry_valid[l] || port_held) &&
         (!port_held || (in_frame[l] && held[l][port_entry[l]] &&
+                        port_entry[l] + 1'b1 == tail[l][EntryWidth-1:0] &&
                         (port_entry_valid[l] || overlong[l][port_entry[l]])));
     assign abort_kept[l] = !armed ||
         (play[l] && out_valid[l] && out_index[l] == '0 && port_entry_valid[l] &&
@@ -823,6 +844,39 @@ module kw_fv_arbiter
       .holds (&sequence_reader)
   );
 
+  // The frames of one line enter the merged stream in the order in which they arrived. A first
+  // beat at the port enters only while no frame of its line waits, and a play starts from the
+  // oldest waiting frame that is not dropped at that edge. The ring keeps the frames of a line in
+  // arrival order from its head.
+  logic [Lines-1:0] arrival_order;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_order
+    logic [EntryWidth-1:0] chosen;
+    logic [    Frames-1:0] dropped;
+    logic [    Frames-1:0] older_waiting;
+
+    assign chosen  = u_arbiter.g_line[l].u_line.wait_entry;
+    assign dropped = u_arbiter.g_line[l].u_line.release_entry;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_entry
+      logic [EntryWidth-1:0] age;
+      logic [EntryWidth-1:0] chosen_age;
+
+      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
+      assign chosen_age = chosen - head[l][EntryWidth-1:0];
+      assign older_waiting[k] = held[l][k] && !stream[l][k] && !dropped[k] && age < chosen_age;
+    end
+
+    assign arrival_order[l] = !(take[l] && |(held[l] & ~stream[l])) &&
+        !(play_start[l] && |older_waiting);
+  end
+
+  kw_fv_assert line_arrival_order (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&arrival_order)
+  );
+
   // Invariants for the induction, for the holder
   logic         [EntryWidth-1:0] holder_entry;
   frame_count_t                  holder_frame;
@@ -915,8 +969,7 @@ module kw_fv_arbiter
       .holds (!(holder && holder_judged) || latest_new_q)
   );
 
-  // Reach each verdict, a preemption, a play, a mark clear and the last beat of a played frame
-  // of the longest size that the buffer takes
+  // Reach each verdict, a preemption, a play and a mark clear
   kw_fv_cover reach_new (
       .clk   (clk),
       .enable(rst_n),
@@ -953,11 +1006,69 @@ module kw_fv_arbiter
       .holds (u_arbiter.clear)
   );
 
+`ifndef KW_FV_QUEUE
+  // Reach the last beat of a played frame of the longest size that the buffer takes. With the
+  // buffers of KW_FV_QUEUE that frame has 96 beats, which is past the depth of a cover run.
   kw_fv_cover reach_long_play (
       .clk(clk),
       .enable(rst_n),
       .holds (merged_beat.valid && merged_play &&
                out_index[merged_line] == IndexWidth'(FrameBeats - 1))
   );
+`else
+  // Note two frames that wait in one line at once, and reach the play of the younger one after
+  // the older one has played to its last beat
+  logic         [Lines-1:0] two_waiting;
+  logic         [Lines-1:0] pair_q;
+  logic         [Lines-1:0] older_played_q;
+  frame_count_t [Lines-1:0] older_frame_q;
+  frame_count_t [Lines-1:0] younger_frame_q;
+  logic         [Lines-1:0] second_play;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_pair
+    logic [EntryWidth-1:0] older;
+    logic [EntryWidth-1:0] younger;
+    logic                  played_first;
+    logic                  played_last;
+
+    assign older = head[l][EntryWidth-1:0];
+    assign younger = older + 1'b1;
+    assign two_waiting[l] = held[l][older] && !stream[l][older] &&
+        held[l][younger] && !stream[l][younger];
+    assign played_first = merged_first && merged_play && merged_line == 1'(l);
+    assign played_last = merged_beat.valid && merged_beat.last && merged_play &&
+        merged_line == 1'(l);
+    assign second_play[l] = pair_q[l] && older_played_q[l] && played_first &&
+        played_frame[l] == younger_frame_q[l];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pair_q[l]          <= 1'b0;
+        older_played_q[l]  <= 1'b0;
+        older_frame_q[l]   <= '0;
+        younger_frame_q[l] <= '0;
+      end else if (two_waiting[l]) begin
+        pair_q[l]          <= 1'b1;
+        older_played_q[l]  <= 1'b0;
+        older_frame_q[l]   <= entry_frame_q[l][older];
+        younger_frame_q[l] <= entry_frame_q[l][younger];
+      end else if (pair_q[l] && played_last && played_frame[l] == older_frame_q[l]) begin
+        older_played_q[l] <= 1'b1;
+      end
+    end
+  end
+
+  kw_fv_cover reach_two_waiting (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|two_waiting)
+  );
+
+  kw_fv_cover reach_second_play (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|second_play)
+  );
+`endif
 
 endmodule

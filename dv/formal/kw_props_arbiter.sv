@@ -64,6 +64,9 @@ module kw_props_arbiter
     written,
     numbered,
     overlong,
+    errored,
+    wait_entry,
+    dropped,
     sequence_index,
     port_entry_valid,
     port_entry,
@@ -172,6 +175,9 @@ module kw_props_arbiter
   input index_t [Lines-1:0][Frames-1:0] written;
   input logic [Lines-1:0][Frames-1:0] numbered;
   input logic [Lines-1:0][Frames-1:0] overlong;
+  input logic [Lines-1:0][Frames-1:0] errored;
+  input logic [Lines-1:0][EntryWidth-1:0] wait_entry;
+  input logic [Lines-1:0][Frames-1:0] dropped;
   input index_t [Lines-1:0][Frames-1:0] sequence_index;
   input logic [Lines-1:0] port_entry_valid;
   input logic [Lines-1:0][EntryWidth-1:0] port_entry;
@@ -561,12 +567,15 @@ module kw_props_arbiter
       assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
       assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
 
+      // An entry known to have ended errored is in the stream, because a waiting one is dropped
+      // at once
       a_line_entry_sizes :
       assert property (@(posedge clk) disable iff (!rst_n)
           (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats))) &&
           (!numbered[l][k] ||
-           (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k])))
-      else $error("kw_props_arbiter: line %0d entry %0d size or sequence beat out of range", l, k);
+           (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k])) &&
+          !(held[l][k] && errored[l][k] && !stream[l][k]))
+      else $error("kw_props_arbiter: line %0d entry %0d size, sequence or error wrong", l, k);
     end
 
     a_line_port_entry :
@@ -578,12 +587,14 @@ module kw_props_arbiter
              port_written == port_index[l] && port_index[l] <= IndexWidth'(FrameBeats)))
     else $error("kw_props_arbiter: line %0d entry of the port frame out of step", l);
 
-    // The port follows its held frame past the longest size, and a play is armed for a drop only
-    // on its first beat, while the port frame has every beat written and goes on
+    // The port follows its held frame, the newest in the ring, past the longest size, and a play
+    // is armed for a drop only on its first beat, while the port frame has every beat written and
+    // goes on
     a_line_port_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         (!port_entry_valid[l] || port_held[l]) &&
         (!port_held[l] || (in_frame[l] && held[l][port_entry[l]] &&
+                           port_entry[l] + 1'b1 == tail[l][EntryWidth-1:0] &&
                            (port_entry_valid[l] || overlong[l][port_entry[l]]))))
     else $error("kw_props_arbiter: line %0d port frame lost its held entry", l);
 
@@ -618,6 +629,27 @@ module kw_props_arbiter
         (!(sequence_complete[l] && !sequence_passed[l]) ||
          (last_relative[l] >= -10'sd16 && last_relative[l] <= -10'sd1)))
     else $error("kw_props_arbiter: line %0d sequence field reader out of step", l);
+  end
+
+  // The frames of one line enter the merged stream in the order in which they arrived. A first
+  // beat at the port enters only while no frame of its line waits, and a play starts from the
+  // oldest waiting frame that is not dropped at that edge.
+  for (genvar l = 0; l < Lines; l++) begin : g_order
+    logic [Frames-1:0] older_waiting;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_entry
+      logic [EntryWidth-1:0] age;
+      logic [EntryWidth-1:0] chosen_age;
+
+      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
+      assign chosen_age = wait_entry[l] - head[l][EntryWidth-1:0];
+      assign older_waiting[k] = held[l][k] && !stream[l][k] && !dropped[l][k] && age < chosen_age;
+    end
+
+    a_line_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(take[l] && |(held[l] & ~stream[l])) && !(play_start[l] && |older_waiting))
+    else $error("kw_props_arbiter: line %0d frame entered ahead of an older waiting frame", l);
   end
 
   // Invariants of the arbiter proof's induction, for the buffers
@@ -953,6 +985,9 @@ bind kw_arbiter kw_props_arbiter #(
     .written({g_line[1].u_line.written_q, g_line[0].u_line.written_q}),
     .numbered({g_line[1].u_line.numbered_q, g_line[0].u_line.numbered_q}),
     .overlong({g_line[1].u_line.overlong_q, g_line[0].u_line.overlong_q}),
+    .errored({g_line[1].u_line.errored_q, g_line[0].u_line.errored_q}),
+    .wait_entry({g_line[1].u_line.wait_entry, g_line[0].u_line.wait_entry}),
+    .dropped({g_line[1].u_line.release_entry, g_line[0].u_line.release_entry}),
     .sequence_index({g_line[1].u_line.sequence_index_q, g_line[0].u_line.sequence_index_q}),
     .port_entry_valid({g_line[1].u_line.port_entry_valid_q, g_line[0].u_line.port_entry_valid_q}),
     .port_entry({g_line[1].u_line.port_entry_q, g_line[0].u_line.port_entry_q}),

@@ -21,6 +21,10 @@ HARNESS = re.compile(r"^(kw_fv_\w+\.sv)$", re.M)
 FAILURE = re.compile(r"^.*(?:failed assertion|Assert failed in).*$", re.M)
 REACHED = re.compile(r"^.*Reached cover statement.*$", re.M)
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+DEFINE = re.compile(r"(?<!\S)-D\s*(\w+)")
+ENGINE = re.compile(r"^(?:\w+:\s*)?smtbmc\s+(\w+)", re.M)
+SOLVER_TOOL = {"yices": "yices-smt2", "bitwuzla": "bitwuzla", "boolector": "boolector",
+               "z3": "z3"}
 PRINT_LOCK = threading.Lock()
 
 
@@ -38,6 +42,28 @@ def option(text, task, key):
     return found.group(1)
 
 
+def active_source(text, defines, name):
+    # Harness text without the `ifdef branches that the proof's defines leave out
+    kept = []
+    branches = []
+    for line in text.splitlines():
+        words = line.split()
+        directive = words[0] if words else ""
+        if directive in ("`ifdef", "`ifndef"):
+            branches.append((words[1] in defines) == (directive == "`ifdef"))
+        elif directive == "`else" and branches:
+            branches[-1] = not branches[-1]
+        elif directive == "`endif" and branches:
+            branches.pop()
+        elif directive in ("`elsif", "`else", "`endif"):
+            raise ValueError(f"{name}: {directive} is not handled here")
+        elif all(branches):
+            kept.append(line)
+    if branches:
+        raise ValueError(f"{name}: an `ifdef is not closed")
+    return "\n".join(kept) + "\n"
+
+
 def read_tasks(sby):
     # Tasks of one .sby file with their mode, depth and properties
     text = sby.read_text()
@@ -47,7 +73,8 @@ def read_tasks(sby):
                if ASSERTION.search((HERE / name).read_text())]
     if len(harness) != 1:
         raise ValueError(f"{sby.name}: expected one harness file in [files], found {harness}")
-    source = (HERE / harness[0]).read_text()
+    defines = set(DEFINE.findall(text))
+    source = active_source((HERE / harness[0]).read_text(), defines, harness[0])
     tasks = []
     for name in names:
         mode = option(text, name, "mode")
@@ -169,13 +196,18 @@ def main():
         say(f"formal: FAILED to read the proofs: {error}")
         return 1
 
-    missing = [tool for tool in ("sby", "yosys", "yices-smt2") if shutil.which(tool) is None]
+    # Check the tools, with the solver of every engine that a proof names
+    tools = ["sby", "yosys", "yosys-smtbmc"]
+    for sby in files:
+        for solver in ENGINE.findall(sby.read_text()):
+            tools.append(SOLVER_TOOL.get(solver, solver))
+    missing = [tool for tool in dict.fromkeys(tools) if shutil.which(tool) is None]
     if missing:
         say(f"formal: FAILED, not on PATH: {', '.join(missing)}")
         return 1
 
-    # Start the proofs before the cover runs, because they take longest
-    order = {"bmc": 0, "prove": 1, "cover": 2}
+    # Start the cover runs before the proofs, because they take longest
+    order = {"cover": 0, "bmc": 1, "prove": 2}
     tasks.sort(key=lambda task: order.get(task["mode"], 3))
 
     args.build_dir = args.build_dir.resolve()

@@ -1087,7 +1087,7 @@ and free afterwards, so resets in mid-traffic are part of every proof.
    * - ``context``
      - ``kw_ctx``
      - ``accept``, ``retire``, ``context_request``, ``global_config``, the six readback answers
-     - k-induction, depth 4
+     - k-induction, depth 8
    * - ``link``
      - ``kw_ingress`` to ``kw_align``
      - ``context_state``, ``shadow_write``, ``global_config``, ``score``, ``cam_commit``,
@@ -1335,8 +1335,11 @@ every assumption above are also written as a concurrent SVA property (``a_`` and
 ``kw_props``, which ``dv/formal/kw_props.sv`` binds into ``kw_top`` in every top-level test. The
 assumption that shadow writes avoid open messages is ``a_shadow_write_idle_copy`` there.
 
-The table below comes from ``make formal`` with three jobs on this RTL, on an 8-core machine shared
-with layouts and simulations. It proved all 90 properties and reached all 15 cover points in 107 s.
+The table below and the table of the arbiter proofs come from one ``make formal FORMAL_JOBS=3`` on
+this RTL, on an 8-core machine shared with the detailed route of a layout (4 threads) and a
+Verilator build. It proved all 174 properties and reached all 33 cover points in 141 s. The proofs
+of commit 18ae567, without ``arbiter_queue`` and ``line_arrival_order``, took 128 s in the run
+right after it, beside the same jobs.
 
 .. list-table:: Results of ``make formal`` with three jobs on a shared machine
    :header-rows: 1
@@ -1346,33 +1349,42 @@ with layouts and simulations. It proved all 90 properties and reached all 15 cov
      - Time (prove, cover)
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 18 s, 30 s
+     - 20 s, 34 s
    * - ``messages``
      - 20 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 17 s, 42 s
+     - 20 s, 39 s
    * - ``pipeline``
      - 18 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
        reached
-     - 18 s, 41 s
+     - 20 s, 46 s
    * - ``context``
      - 12 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 20 s, 25 s
+     - 19 s, 31 s
    * - ``link``
      - 29 properties proved (k-induction, depth 12), 3 cover points reached
-     - 26 s, 46 s
+     - 25 s, 45 s
 
 Line arbiter proofs
 ~~~~~~~~~~~~~~~~~~~
 
-Two more proofs cover ``kw_arbiter`` at the proof build, where a channel's window has W = 8
-marks, each line buffer holds 32 beats in 2 entries (32 beats is also the longest frame that a
-buffer takes) and the filter has one entry, so there is one channel. Both are k-inductions from
-reset, not bounded proofs: a property that they prove holds on runs of any length under their
-assumptions. Their harnesses instantiate the unit instead of binding into ``kw_top``. As in the
-other proofs, ``rst_n`` is low in the first cycle and free afterwards, and the settings from
-``kw_csr`` (line enables, sequence field, resync) are free at every edge.
+Three more proofs cover ``kw_arbiter`` at the proof build, where a channel's window has W = 8
+marks, each line buffer has 2 entries and the filter has one entry, so there is one channel. All
+three are k-inductions from reset, not bounded proofs: a property that they prove holds on runs of
+any length under their assumptions. Their harnesses instantiate the unit instead of binding into
+``kw_top``. As in the other proofs, ``rst_n`` is low in the first cycle and free afterwards, and
+the settings from ``kw_csr`` (line enables, sequence field, resync) are free at every edge.
+
+A frame is given an entry at its first beat only when its buffer has room for a frame of the
+longest size, which is 96 beats or the whole buffer if that is smaller. Buffer sizes are powers of
+two. With the 32 beats of the proof build, ``arbiter`` therefore holds one frame per line at a
+time, and its longest frame has 32 beats. ``arbiter_queue`` runs the same harness and properties
+with buffers of 128 beats, the smallest size in which a second frame finds room behind a waiting
+one, and there the longest frame has 96 beats as in the shipped build. The second frame is taken
+while the frames held before it use at most 32 beats. The harness selects this build with the
+define ``KW_FV_QUEUE``, and ``run_proofs.py`` reads a harness's properties and cover points with
+the ``ifdef`` branches that the ``-D`` defines of the ``.sby`` file select.
 
 ``arbiter_window`` keeps ``kw_arbiter_window`` alone, with every input free within the
 assumptions below. Its harness chooses one channel and one 32-bit number at the first step and
@@ -1383,18 +1395,19 @@ FCS error (which clears its mark) or its channel is unseeded. A second verdict n
 held fails ``new_at_most_once``. Because the number and the channel are free, this covers every
 number of every channel.
 
-``arbiter`` keeps ``kw_arbiter`` with both line units, their buffers and their sequence field
-readers. Its cut points free the three verdict outputs of the window, the window's checks of
-waiting copies, the lead and the play order between the lines. A freed net only adds behaviour,
-so the proof holds for any lead, any choice between waiting frames of the two lines and any drop
-of a waiting copy as already received. The one constraint on the freed verdicts, exactly one
-verdict for each judged sequence beat, is proved by ``arbiter_window``. The harness numbers the
-frames at each port by their first beats and the beats of each frame from 0, and notes which
-frame each buffer entry was allocated to. One buffer address, chosen at the first step, keeps
-the frame and beat written to it, so a beat played from that address is named by what was
-written there. A beat played from any other address is named by its player's entry and count,
-and is checked in the runs where its address is the chosen one. Every merged beat thus has a
-line, a frame of that line and a beat number.
+``arbiter`` and ``arbiter_queue`` keep ``kw_arbiter`` with both line units, their buffers and their
+sequence field readers. Their cut points free the three verdict outputs of the window, the window's
+checks of waiting copies, the lead and the play order between the lines. A freed net only adds
+behaviour, so the proofs hold for any lead, any choice between waiting frames of the two lines and
+any drop of a waiting copy as already received. The one constraint on the freed verdicts, exactly
+one verdict for each judged sequence beat, is proved by ``arbiter_window``. The harness numbers the
+frames at each port by their first beats and the beats of each frame from 0, and notes which frame
+each buffer entry was allocated to. One buffer address, chosen at the first step, keeps the frame
+and beat written to it, so a beat played from that address is named by what was written there. A
+beat played from any other address is named by its player's entry and count, and is checked in the
+runs where its address is the chosen one. Every merged beat thus has a line, a frame of that line
+and a beat number. The tables below name ``arbiter`` for the properties, assumptions and invariants
+of this harness, and ``arbiter_queue`` proves each of them too, at its own build.
 
 .. list-table::
    :header-rows: 1
@@ -1431,10 +1444,21 @@ line, a frame of that line and a beat number.
      - arbiter
      - the status names the latest merged frame, and its finish keeps the tag of its start and
        follows a merged beat
+   * - ``merged_cut_at_limit``
+     - arbiter
+     - a two-line frame is cut only at its merged beat of the longest size, when that beat is not
+       its last beat
+   * - ``line_arrival_order``
+     - arbiter
+     - the frames of one line enter the merged stream in the order in which they arrived: a first
+       beat at the port enters only while no frame of its line waits, and a play starts from the
+       oldest waiting frame of its line that is not dropped at that edge
 
 Together, ``merged_one_start``, ``merged_beat_named``, ``merged_beat_in_frame`` and the status
 properties state that the merged stream never takes beats of two frames in one cycle, and that a
-merged frame carries the beats of one frame of one line, in order, each once.
+merged frame carries the beats of one frame of one line, in order, each once. The ring of a line
+gives its entries in arrival order from the head (``line_ring``), so ``line_arrival_order`` reads
+the age of a waiting frame from its place in the ring.
 
 ``arbiter_window`` assumes the following of the inputs that ``kw_arbiter`` drives, and
 ``arbiter`` proves each assumption.
@@ -1486,7 +1510,13 @@ The inductions need the invariants below. Each is proved with the properties tha
    * - ``line_port_count``, ``line_port_entry``, ``line_entry_sizes``
      - arbiter
      - each line counts the beats of the frame at its port as the harness does, writes them into
-       its entry up to the longest size, and notes a sequence beat at beat 3 or later
+       its entry up to the longest size, and notes a sequence beat at beat 3 or later, and a held
+       entry known to have ended errored is in the stream
+   * - ``line_port_held``, ``line_abort_armed``
+     - arbiter
+     - the line follows the held frame at its port, whose entry is the newest in the ring, to its
+       last beat, also past the longest size, and a play is armed to be dropped only at its first
+       beat, while the frame at the port has the longest size written and goes on
    * - ``line_ring``
      - arbiter
      - held entries lie in the ring between head and tail, and the registered room for a frame
@@ -1511,40 +1541,47 @@ The inductions need the invariants below. Each is proved with the properties tha
      - arbiter
      - the open merged frame is the holder's frame up to its latest beat, and nothing holds or
        waits before the first merged beat
-   * - ``status_follows_holder``, ``status_done_after_holder``
+   * - ``status_follows_holder``, ``status_done_after_holder``, ``status_cut_after_holder``
      - arbiter
      - the merged frame status is open exactly while a frame that shows it holds the stream or
-       waits for its finish
+       waits for its finish, and the finish of a frame cut at the longest size comes when nothing
+       holds the stream
    * - ``holder_judged_once``, ``holder_judged_latest``
      - arbiter
      - a frame judged new has its sequence beat behind it and holds the stream with the latest
        verdict
 
-The cover tasks reach, in ``arbiter_window``, a verdict new, a duplicate and a window wrap
-(another number judged new at the mark position of the chosen number after that number left the
-window), and, in ``arbiter``, each verdict, a preemption, a play, a mark clear and the last beat
-of a played frame of 32 beats (at step 35 of 40). The ``arbiter`` harness reaches these signals
-by name: the merge and frame status registers of ``kw_arbiter`` (the ``holder_`` registers,
-``single_pass_q``, ``judged_pass_q``, ``pass_line_q``, ``dual_start_q``, ``play_finish_q``,
-``tag_q``, ``frame_tag_q``, ``judged_channel_q``, ``judged_number_q``), its nets ``take``,
-``play_start``, ``merged_line``, ``merged_play``, ``play_beat``, ``space_ok``, ``judge``,
+The cover tasks reach, in ``arbiter_window``, a verdict new, a duplicate and a window wrap (another
+number judged new at the mark position of the chosen number after that number left the window), and,
+in ``arbiter``, each verdict, a preemption, a play, a mark clear and the last beat of a played frame
+of 32 beats (at step 35 of 40). ``arbiter_queue`` reaches the same first six points, two frames of
+one line waiting at once (at step 7) and the first beat of the younger one played after the older
+one has played to its last beat (at step 13 of 24). Its cover task does not reach a played frame of
+96 beats, which takes about 100 steps. The harness of ``arbiter`` and ``arbiter_queue`` reaches
+these signals by name: the merge and frame status registers of ``kw_arbiter`` (the ``holder_``
+registers, ``single_pass_q``, ``judged_pass_q``, ``pass_line_q``, ``dual_start_q``,
+``play_finish_q``, ``tag_q``, ``frame_tag_q``, ``judged_channel_q``, ``judged_number_q``), its nets
+``take``, ``play_start``, ``merged_line``, ``merged_play``, ``play_beat``, ``space_ok``, ``judge``,
 ``judge_early``, ``judge_number``, ``clear`` and the three verdicts, and the ring, port, player,
 entry and buffer signals of each ``kw_arbiter_line`` and of its ``kw_arbiter_sequence``. The
-``arbiter_window`` harness reads the window's verdict and window registers. A rename of any of
-them must be followed in ``dv/formal/``.
+``arbiter_window`` harness reads the window's verdict and window registers. A rename of any of them
+must be followed in ``dv/formal/``.
 
-Every property, invariant and assumption of the two proofs is also a concurrent SVA property
+Every property, invariant and assumption of these proofs is also a concurrent SVA property
 (``a_`` and the same name) in ``kw_props_arbiter``, which ``dv/formal/kw_props_arbiter.sv`` binds
 into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
 every number judged new, by mark position, for every channel at once, and
 ``a_line_buffer_shadow`` shadows every buffer address. A top-level testbench built at
-``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 13 two-line tests at seed 1
-(``ab_loss`` also at seed 2, ``ab_rate`` with ``+SIZE=4000``) with no failure of these properties.
-``ab_error_burst`` failed there on its known record mismatch. A copy of the RTL in which a played
-beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in that build.
+``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 17 two-line tests of
+``dv/tests/tests.txt`` at seed 1 with their arguments from that list, and all 19 passed with no
+failure of these properties (``scripts/run_tests.py --list`` with those rows). A copy of the RTL in
+which a played beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in an
+earlier build. The copy that plays the youngest waiting frame first has not been run in simulation.
 
-The table below comes from ``make formal FORMAL_JOBS=2`` on a machine shared with a layout and a
-gate-level run, which ran every proof of the project in 183 s.
+The prove tasks of ``arbiter`` and ``arbiter_queue`` run on bitwuzla, which took about half the
+time of yices on them, and their cover tasks on yices, which is the faster of the two there.
+``run_proofs.py`` checks that the solver of every engine is on ``PATH``. The figures below come
+from the ``make formal`` run of the first results table.
 
 .. list-table:: Results of the arbiter proofs with ``make formal``
    :header-rows: 1
@@ -1557,8 +1594,11 @@ gate-level run, which ran every proof of the project in 183 s.
        reached
      - 1 s, 1 s
    * - ``arbiter``
-     - 34 properties proved (k-induction, depth 6), 7 cover points reached
-     - 16 s, 42 s
+     - 39 properties proved (k-induction, depth 6), 7 cover points reached
+     - 8 s, 43 s
+   * - ``arbiter_queue``
+     - 39 properties proved (k-induction, depth 6), 8 cover points reached
+     - 14 s, 43 s
 
 ``line_player_entry`` failed on an earlier RTL, which chose the oldest waiting frame without the
 two drops of that edge that come from the line's enable and from the frame at the port reaching
@@ -1567,13 +1607,27 @@ line's next frame could be given that entry while it played. The search now pass
 Because the cut points free the checks of waiting copies, a frame is released as already
 received only while it waits or is preempted, so a freed check never releases the holder.
 
+With buffers of 128 beats the induction first failed on two states that a buffer of one frame
+never reaches, so two invariants were added to both proofs: the entry of the frame at the port is
+the newest in the ring (``line_port_held``), and a held entry known to have ended errored is in
+the stream (``line_entry_sizes``). A copy of the RTL whose play search takes the youngest waiting
+frame instead of the oldest failed ``line_arrival_order`` in the inductions of ``arbiter`` and
+``arbiter_queue``, and a bounded run of ``arbiter_queue`` on that copy found a trace from reset
+that fails it at step 7. In ``arbiter`` the fault can never show, because its buffer holds one
+frame.
+
 The proofs leave out the following:
 
 * The proof build has one channel, so the choice of a channel's window is not exercised. In
   simulation, ``kw_props_arbiter`` checks every channel.
-* At the proof build a line buffer holds one frame at a time, because a frame is allocated only
-  when 32 beats, the whole buffer, are free. Two frames waiting in one line, and the play order
-  between them, are therefore not reached.
+* ``arbiter`` holds one frame per line at a time. ``arbiter_queue`` reaches two frames waiting in
+  one line, but with 2 entries per line it never holds a third, which the 4 entries of the shipped
+  build can.
+* The order between the frames of the two lines is free, because the lead is a cut point. Only
+  the order within a line is stated (``line_arrival_order``).
+* The cut after the 96th merged beat is proved in ``arbiter_queue`` but reached by no cover task,
+  because the frame is too long for it. ``arbiter`` reaches the cut of its 32-beat frames, and
+  ``ab_overlong`` reaches the 96-beat cut in simulation.
 * Whether a copy that the verdict table calls new is judged new is not covered. The window proof
   shows that no number is judged new twice while held, and that the window update follows the
   table.
@@ -1856,8 +1910,8 @@ fault only through that assertion. The ``kw_state`` unit testbench built from ro
 ``a_one_forward`` removed fails in its back-to-back test on the forwarded words.
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` with the line numbers held there, which the
-script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``kw_binner.sv:90``,
-``kw_feature.sv:261``, ``kw_feature.sv:294`` and ``kw_feature.sv:286``.
+script uses as hints, and each hint is the line of the row's old text on this RTL. Row 4 has left
+the table (see above), and its line is the one of its run.
 
 .. list-table:: Results of ``make mutants``, on own copies and in the guarded build
    :header-rows: 1
@@ -1870,7 +1924,7 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - Own copy
      - Guarded
    * - 1
-     - ``kw_ingress.sv:429``
+     - ``kw_ingress.sv:445``
      - control
      - ``and-to-or``
      - ``random``
@@ -1905,21 +1959,21 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - killed
      - killed
    * - 7
-     - ``kw_ctx.sv:218``
+     - ``kw_ctx.sv:231``
      - control
      - ``drop-not``
      - ``registers``
      - killed
      - killed
    * - 8
-     - ``kw_csr.sv:277``
+     - ``kw_csr.sv:330``
      - control
      - ``and-to-or``
      - ``registers``
      - killed
      - killed
    * - 9
-     - ``kw_instcam.sv:85``
+     - ``kw_instcam.sv:110``
      - control
      - ``eq-to-ne``
      - ``cam_rewrite``
@@ -1933,56 +1987,56 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - killed
      - killed
    * - 12
-     - ``kw_csr.sv:279``
+     - ``kw_csr.sv:339``
      - control
      - ``or-to-and``
      - ``registers``
      - killed
      - killed
    * - 13
-     - ``kw_feature.sv:267``
+     - ``kw_feature.sv:268``
      - control
      - ``lt-to-le``
      - ``lane_pressure``
      - killed
      - killed
    * - 14
-     - ``kw_msgsplit.sv:97``
+     - ``kw_msgsplit.sv:108``
      - control
      - ``and-to-or``
      - ``random``
      - killed
      - killed
    * - 15
-     - ``kw_extract.sv:147``
+     - ``kw_extract.sv:148``
      - control
      - ``or-to-and``
      - ``random``
      - killed
      - killed
    * - 16
-     - ``kw_tree.sv:224``
+     - ``kw_tree.sv:322``
      - datapath
      - ``drop-invert``
      - ``random``
      - killed
      - killed
    * - 17
-     - ``kw_ingress.sv:222``
+     - ``kw_ingress.sv:225``
      - datapath
      - ``ge-to-gt``
      - ``random``
      - killed
      - killed
    * - 18
-     - ``kw_ingress.sv:362``
+     - ``kw_ingress.sv:377``
      - datapath
      - ``or-to-and``
      - ``random``
      - killed
      - killed
    * - 19
-     - ``kw_extract.sv:359``
+     - ``kw_extract.sv:373``
      - datapath
      - ``and-to-or``
      - ``random``
@@ -1996,42 +2050,42 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - killed
      - killed
    * - 21
-     - ``kw_state.sv:125``
+     - ``kw_state.sv:129``
      - datapath
      - ``lt-to-le``
      - ``same_instrument``
      - equivalent
      - equivalent
    * - 22
-     - ``kw_extract.sv:283``
+     - ``kw_extract.sv:295``
      - datapath
      - ``and-to-or``
      - ``random``
      - killed
      - killed
    * - 23
-     - ``kw_extract.sv:263``
+     - ``kw_extract.sv:275``
      - datapath
      - ``bor-to-band``
      - ``random``
      - killed
      - killed
    * - 24
-     - ``kw_tree.sv:270``
+     - ``kw_tree.sv:368``
      - datapath
      - ``add-to-sub``
      - ``random``
      - killed
      - killed
    * - 25
-     - ``kw_feature.sv:300``
+     - ``kw_feature.sv:301``
      - datapath
      - ``bor-to-band``
      - ``lane_alignment``
      - killed
      - killed
    * - 26
-     - ``kw_tree.sv:170``
+     - ``kw_tree.sv:268``
      - datapath
      - ``lt-to-le``
      - ``random``
@@ -2045,35 +2099,35 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - killed
      - killed
    * - 28
-     - ``kw_ingress.sv:350``
+     - ``kw_ingress.sv:364``
      - datapath
      - ``and-to-or``
      - ``random``
      - killed
      - killed
    * - 29
-     - ``kw_feature.sv:292``
+     - ``kw_feature.sv:293``
      - datapath
      - ``eq-to-ne``
      - ``lane_alignment``
      - killed
      - killed
    * - 31
-     - ``kw_state.sv:179``
+     - ``kw_state.sv:183``
      - control
      - ``eq-to-ne``
      - ``state_forwarding``
      - killed
      - killed
    * - 32
-     - ``kw_extract.sv:156``
+     - ``kw_extract.sv:157``
      - control
      - ``and-to-or``
      - ``random``
      - not run
      - killed
    * - 33
-     - ``kw_ingress.sv:322``
+     - ``kw_ingress.sv:335``
      - datapath
      - ``sub-to-add``
      - ``random``
@@ -2087,14 +2141,14 @@ script uses as hints. The lines of rows 4, 13, 25 and 29 have since moved to ``k
      - killed
      - killed
    * - 36
-     - ``kw_state_pending.sv:138``
+     - ``kw_state_pending.sv:142``
      - control
      - ``and-to-or``
      - ``fcs_state``
      - killed
      - killed
    * - 37
-     - ``kw_state_pending.sv:247``
+     - ``kw_state_pending.sv:276``
      - datapath
      - ``or-to-and``
      - ``fcs_state``

@@ -50,7 +50,7 @@ and synthesis and layout in [doc/implementation.rst](doc/implementation.rst). So
 ## Building and testing
 
 You need Verilator 5.052, z3 (the solver behind the testbench's `randomize()`), slang, Yosys with
-`read_slang`, SymbiYosys with yices, Python 3 with scapy and GNU make. `make mutants` also needs
+`read_slang`, SymbiYosys with yices and bitwuzla, Python 3 with scapy and GNU make. `make mutants` also needs
 eqy, and ccache when you name a row with `MUTANT=`. `.ci/run` installs scapy and z3 and runs the
 same checks as CI.
 

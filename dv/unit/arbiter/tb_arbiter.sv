@@ -19,6 +19,7 @@ module tb_arbiter;
   localparam int unsigned MaxBeats = 96;
   localparam int unsigned Tries = 50;
   localparam longint TakenDelay = 2;
+  localparam int TraceCounters = int'(MERGE_COUNTERS);
 
   // One frame as kw_ingress presents it, with its model record
   class tb_frame;
@@ -347,6 +348,32 @@ module tb_arbiter;
     accepted_good[channel][number] = 1;
   endfunction
 
+  // Compare every counter with the model after edge at. The unit reports a verdict and the drop
+  // of a waiting copy already received at the copy's verdict edge, an overflow and a cut at the
+  // edge after the beat that causes it, and lost numbers three edges after the verdict edge. The
+  // model counts a verdict one edge before its verdict edge and the other events at their edge.
+  function automatic void check_counters(longint at);
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < TraceCounters; k++) begin
+        longint due;
+
+        due = stim.counter_after(at - 1, l, k);
+        if (k == MERGE_DUPLICATES) due += stim.received_at(at, l, 0);
+        if (k == MERGE_STALES) due += stim.received_at(at, l, 1);
+        if (seen_counters[l][k] != due) begin
+          fail($sformatf("line %s counter %s is %0d after this edge, expected %0d",
+                         l != 0 ? "B" : "A", kw_merge_counter_e'(k), seen_counters[l][k], due));
+        end
+      end
+    end
+    for (int c = 0; c < int'(Channels); c++) begin
+      if (seen_lost[c] != stim.lost_after(at - 4, c)) begin
+        fail($sformatf("LOST of channel %0d is %0d after this edge, expected %0d", c, seen_lost[c],
+                       stim.lost_after(at - 4, c)));
+      end
+    end
+  endfunction
+
   // Compare the outputs in the cycle after edge at
   function automatic void check_outputs(longint at);
     kw_merge_beat beat;
@@ -499,6 +526,7 @@ module tb_arbiter;
     end
     if (count.lost) seen_lost[count.lost_channel] += count.lost_count;
     previous_down = status.down;
+    check_counters(at);
 
     // Frame ends of taken frames, in step with the frame event of kw_ingress
     for (int l = 0; l < 2; l++) begin

@@ -18,6 +18,11 @@ class tb_case;
   int                     gap_high;
   int unsigned            redraws;
   int unsigned            free_orders;
+  // Model counters and lost numbers after every edge from trace_start, for the per-edge compare
+  longint                 trace_start;
+  longint                 trace_counters      [$];
+  longint                 trace_lost          [$];
+  int unsigned            received_drops      [longint];
 
   static function bit [31:0] random32();
     return $urandom;
@@ -226,13 +231,82 @@ class tb_case;
       end
       build(which);
       case_end = cut ? reset_edge + (drained() - reset_edge) / 2 : drained();
-      model.run_until(case_end);
+      run_traced();
       if (model.free_orders.size() == 0) return 1;
       free_orders += model.free_orders.size();
       problem = $sformatf("%s at edge %0d", model.free_orders[0].what,
                           model.free_orders[0].at - reset_edge);
     end
     return 0;
+  endfunction
+
+  // Run the model to the case end one edge at a time, keeping its counters after every edge
+  function void run_traced();
+    trace_start = model.now;
+    trace_counters.delete();
+    trace_lost.delete();
+    record_edge();
+    while (model.now < case_end) begin
+      model.run_until(model.now + 1);
+      record_edge();
+    end
+
+    // Drops of waiting copies already received, by edge, line and kind
+    received_drops.delete();
+    foreach (model.frames[i]) begin
+      kw_merge_frame frame;
+      longint key;
+
+      frame = model.frames[i];
+      if (!frame.received_drop) continue;
+      key = drop_key(frame.verdict_edge, frame.line, frame.verdict == MERGE_STALE);
+      if (!received_drops.exists(key)) received_drops[key] = 0;
+      received_drops[key]++;
+    end
+  endfunction
+
+  static function longint drop_key(longint at, int unsigned line, bit stale);
+    return 4 * at + 2 * longint'(line) + longint'(stale);
+  endfunction
+
+  // Copies of a line dropped at edge at as already received, as duplicates or as stale copies
+  function longint received_at(longint at, int unsigned line, bit stale);
+    longint key;
+
+    key = drop_key(at, line, stale);
+    return received_drops.exists(key) ? longint'(received_drops[key]) : 0;
+  endfunction
+
+  function void record_edge();
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < TraceCounters; k++) trace_counters.push_back(model.counters[l][k]);
+    end
+    for (int c = 0; c < int'(Channels); c++) trace_lost.push_back(model.lost[c]);
+  endfunction
+
+  // Model counter after edge at, or its value at the nearest traced edge
+  function longint counter_after(longint at, int unsigned line, int unsigned counter);
+    int edges;
+    int index;
+    int position;
+
+    edges = trace_counters.size() / (2 * TraceCounters);
+    index = (at < trace_start) ? 0 : int'(at - trace_start);
+    if (index >= edges) index = edges - 1;
+    position = (index * 2 + int'(line)) * TraceCounters + int'(counter);
+    return trace_counters[position];
+  endfunction
+
+  function longint lost_after(longint at, int unsigned channel);
+    int edges;
+    int index;
+    int position;
+
+    edges = trace_lost.size() / int'(Channels);
+    index = (at < trace_start) ? 0 : int'(at - trace_start);
+    if (index >= edges) index = edges - 1;
+    position = index * int'(Channels) + int'(channel);
+    return trace_lost[position];
   endfunction
 
   // Gap between two frames of one line: 3 to 8 cycles is the line rate, with the 20 bytes of

@@ -19,6 +19,9 @@ module tb_arbiter;
   localparam int unsigned MaxBeats = 96;
   localparam int unsigned Tries = 50;
   localparam longint TakenDelay = 2;
+  // Delays P and G of the merge rules
+  localparam longint PlayDelay = 2;
+  localparam longint PlayGap = 2;
   localparam int TraceCounters = int'(MERGE_COUNTERS);
 
   // One frame as kw_ingress presents it, with its model record
@@ -79,6 +82,9 @@ module tb_arbiter;
   localparam int CaseLimitWrite = 17;
   localparam int CaseRoomEdge = 18;
   localparam int CaseErroredTwin = 19;
+  localparam int CaseLimitPlayWaiting = 20;
+  localparam int CaseLimitPlayPort = 21;
+  localparam int CaseCutUnnumbered = 22;
 
   // One entry of the run list
   typedef struct {
@@ -743,6 +749,9 @@ module tb_arbiter;
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
     add_entry("first beat right after a written last beat", 2'b11, 0, CaseRoomEdge);
     add_entry("played twin preempted at its errored last beat", 2'b11, 0, CaseErroredTwin);
+    add_entry("97th beat at its play, the other line waiting", 2'b11, 0, CaseLimitPlayWaiting);
+    add_entry("97th beat at its play, a first beat at the other port", 2'b11, 0, CaseLimitPlayPort);
+    add_entry("holder known to have no channel preempted", 2'b11, 0, CaseCutUnnumbered);
 
     // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
     if ($test$plusargs("random_only")) entries.delete();

@@ -23,6 +23,10 @@ class tb_case;
   longint                 trace_counters      [$];
   longint                 trace_lost          [$];
   int unsigned            received_drops      [longint];
+  // Frames that a directed case places around the 97th beat of a waiting frame: the frame, the
+  // holder before it, and the frame at the other port or waiting on the other line. The case of a
+  // preempted holder without a number keeps the holder twice and the frame that preempts it.
+  kw_merge_frame          limit_frames        [$][3];
 
   static function bit [31:0] random32();
     return $urandom;
@@ -42,6 +46,7 @@ class tb_case;
     frames[1].delete();
     by_model.delete();
     settings.delete();
+    limit_frames.delete();
   endfunction
 
   // Framing and filters of the case, the same on both lines
@@ -307,6 +312,135 @@ class tb_case;
     if (index >= edges) index = edges - 1;
     position = index * int'(Channels) + int'(channel);
     return trace_lost[position];
+  endfunction
+
+  // Last merged edge of a frame played from edge start: each beat enters at the later of the edge
+  // after the previous beat and its capture edge plus P
+  function longint played_until(longint start, longint edges[$]);
+    longint at;
+
+    at = start - 1;
+    foreach (edges[i]) at = (at + 1 > edges[i] + PlayDelay) ? at + 1 : edges[i] + PlayDelay;
+    return at;
+  endfunction
+
+  // Line A leads and holds frame D (100 beats, back to back) waiting behind a frame H of line B
+  // that holds the stream, so that D's 97th beat is captured at c, G edges after H's last merged
+  // beat, where D is the first candidate of a play. H is played behind a frame of A. With waiting,
+  // a short frame W of B waits behind H, and otherwise B's frame F has its first beat at c. The
+  // numbers of B lie behind the newest, so B never claims the lead.
+  function void limit_round_leading(ref bit [31:0] number, input bit waiting);
+    longint base;
+    longint edges[$];
+    longint holder_edges[$];
+    longint holder_end;
+    longint limit_edge;
+    tb_datagram datagram;
+    tb_frame holder;
+    tb_frame limited;
+    tb_frame other;
+    tb_frame port;
+
+    base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+
+    // Seed the window at number and move it to number + 10
+    datagram = new_datagram(11, number, 8);
+    line_edges(base, datagram.beats, 100, edges);
+    void'(add_copy(0, datagram, edges, 0));
+    datagram = new_datagram(11, number + 10, 20);
+    line_edges(line_end(0) + 3, datagram.beats, 100, edges);
+    void'(add_copy(0, datagram, edges, 0));
+
+    // Holder H on B, every other edge, waiting behind A's frame and then played
+    datagram = new_datagram(11, number + 1, 96);
+    line_edges(edges[0] + 12, datagram.beats, 0, holder_edges);
+    holder = add_copy(1, datagram, holder_edges, 0);
+    holder_end = played_until(line_end(0) + PlayGap, holder_edges);
+    limit_edge = holder_end + PlayGap;
+
+    // Frame W of B behind the holder at its port
+    other = null;
+    if (waiting) begin
+      datagram = new_datagram(11, number + 2, 8);
+      line_edges(line_end(1) + 1, datagram.beats, 100, edges);
+      other = add_copy(1, datagram, edges, 0);
+    end
+
+    // Frame D of A with its 97th beat at the play edge
+    datagram = new_datagram(11, number + 11, 100);
+    line_edges(limit_edge - longint'(MaxBeats), datagram.beats, 100, edges);
+    limited = add_copy(0, datagram, edges, 0);
+
+    // Frame F of B with its first beat at that edge, where W is still at its port otherwise
+    if (waiting) begin
+      limit_frames.push_back('{limited.model, holder.model, other.model});
+    end else begin
+      datagram = new_datagram(11, number + 3, 8);
+      line_edges(limit_edge, datagram.beats, 100, edges);
+      port = add_copy(1, datagram, edges, 0);
+      limit_frames.push_back('{limited.model, holder.model, port.model});
+    end
+    number += 12;
+  endfunction
+
+  // Line B leads from a frame that A lost, and its frame H passes through every other edge while
+  // frame D of A waits. D's 97th beat is captured G edges after H's last beat, where D is the
+  // first candidate of a play, and B's next frame F has its first beat at that edge.
+  function void limit_round_other(ref bit [31:0] number);
+    longint base;
+    longint edges[$];
+    longint limit_edge;
+    tb_datagram datagram;
+    tb_frame holder;
+    tb_frame limited;
+    tb_frame port;
+
+    base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+    datagram = new_datagram(11, number, 8);
+    line_edges(base, datagram.beats, 100, edges);
+    void'(add_copy(1, datagram, edges, 0));
+
+    datagram = new_datagram(11, number + 1, 96);
+    line_edges(line_end(1) + 20, datagram.beats, 0, edges);
+    holder = add_copy(1, datagram, edges, 0);
+    limit_edge = line_end(1) + PlayGap;
+
+    datagram = new_datagram(11, number + 2, 100);
+    line_edges(limit_edge - longint'(MaxBeats), datagram.beats, 100, edges);
+    limited = add_copy(0, datagram, edges, 0);
+
+    datagram = new_datagram(11, number + 3, 8);
+    line_edges(limit_edge, datagram.beats, 100, edges);
+    port = add_copy(1, datagram, edges, 0);
+    limit_frames.push_back('{limited.model, holder.model, port.model});
+    number += 4;
+  endfunction
+
+  // Did the 97th beat of each limited frame come at the first edge at which it could be played,
+  // with the other frame played after it or passing through at that edge
+  function bit limit_reached(bit waiting);
+    if (limit_frames.size() == 0) return 0;
+    foreach (limit_frames[i]) begin
+      kw_merge_frame limited;
+      kw_merge_frame holder;
+      kw_merge_frame other;
+      longint limit_edge;
+
+      limited = limit_frames[i][0];
+      holder = limit_frames[i][1];
+      other = limit_frames[i][2];
+      limit_edge = holder.end_merged + PlayGap;
+      if (limited.capture[MaxBeats] != limit_edge || limited.state != MERGE_DROPPED ||
+          limited.merged[0] >= 0 || !limited.overflow || holder.verdict != MERGE_NEW ||
+          other.verdict != MERGE_NEW) begin
+        return 0;
+      end
+      if (waiting && (!holder.played || !other.played || other.first_edge() > limit_edge - PlayDelay)) begin
+        return 0;
+      end
+      if (!waiting && (other.first_edge() != limit_edge || other.played)) return 0;
+    end
+    return 1;
   endfunction
 
   // Gap between two frames of one line: 3 to 8 cycles is the line rate, with the 20 bytes of
@@ -644,6 +778,52 @@ class tb_case;
         end
       end
 
+      // A waiting frame reaches its 97th beat at the edge of its play while the other line has a
+      // frame waiting, three times
+      CaseLimitPlayWaiting: begin
+        for (int i = 0; i < 3; i++) limit_round_leading(number, 1);
+      end
+
+      // The same with a first beat at the other port at that edge, with either line leading
+      CaseLimitPlayPort: begin
+        for (int i = 0; i < 2; i++) begin
+          limit_round_leading(number, 0);
+          limit_round_other(number);
+        end
+      end
+
+      // A frame of B passes through and is known to have no channel, or no number, when a first
+      // beat of the leading line A preempts it: at its sequence beat, one beat later, halfway to its
+      // last beat and at its last beat, then at the last beat of two frames that end before their
+      // sequence beat
+      CaseCutUnnumbered: begin
+        for (int i = 0; i < 6; i++) begin
+          longint base;
+          longint edges[$];
+          longint preempt_at;
+          tb_datagram datagram;
+          tb_frame holder;
+          int unsigned sequence_beat;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(i < 4 ? -1 : 12, number + 32'(i), 20);
+          sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                                     sequence_wide);
+          line_edges(base, i < 4 ? datagram.beats : sequence_beat, 100, edges);
+          holder = add_copy(1, datagram, edges, 0);
+          case (i)
+            0: preempt_at = edges[sequence_beat];
+            1: preempt_at = edges[sequence_beat+1];
+            2: preempt_at = edges[(sequence_beat+datagram.beats)/2];
+            default: preempt_at = edges[$];
+          endcase
+          datagram = new_datagram(12, number + 32'(i) + 100, short_beats());
+          line_edges(preempt_at, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          limit_frames.push_back('{holder.model, holder.model, frames[0][$].model});
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -767,6 +947,17 @@ class tb_case;
           else uncounted++;
         end
         reached = counted == 3 && uncounted == 3 && b[MERGE_DUPLICATES] == 3 && b[MERGE_CUTS] == 6;
+      end
+      CaseLimitPlayWaiting: reached = limit_reached(1) && a[MERGE_OVERFLOWS] == 3;
+      CaseLimitPlayPort: reached = limit_reached(0) && a[MERGE_OVERFLOWS] == 4;
+      CaseCutUnnumbered: begin
+        reached = b[MERGE_CUTS] == 6 && a[MERGE_CUTS] == 0;
+        foreach (limit_frames[i]) begin
+          if (limit_frames[i][0].cuts != 1 || limit_frames[i][0].state != MERGE_DROPPED ||
+              limit_frames[i][0].numbered() || limit_frames[i][2].wait_of(0) != 0) begin
+            reached = 0;
+          end
+        end
       end
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
       default: reached = 1;

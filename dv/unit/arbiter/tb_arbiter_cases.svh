@@ -114,8 +114,10 @@ class tb_case;
   endfunction
 
   // A copy of a datagram on a line
+  // With no_payload the copy is not a UDP datagram (not IPv4, for example): kw_ingress marks no
+  // payload start or end in it, so it has no sequence beat.
   function tb_frame add_copy(int unsigned line, tb_datagram datagram, longint edges[$],
-                             bit fcs_error);
+                             bit fcs_error, bit no_payload = 0);
     tb_frame frame;
     int unsigned field_end;
     int unsigned sequence_beat;
@@ -129,6 +131,12 @@ class tb_case;
     frame.verdict_beat = (field_end / 16 == frame.payload_beat) ? sequence_beat : sequence_beat + 1;
     frame.finish_beat = datagram.finish_beat;
     frame.finish_position = datagram.finish_position;
+    if (no_payload) begin
+      frame.payload_beat = edges.size();
+      frame.verdict_beat = edges.size();
+      frame.finish_beat = edges.size();
+      sequence_beat = edges.size();
+    end
     frame.timestamp = {random32(), random32()};
     frame.line_verdict = datagram.channel >= 0;
     for (int i = 0; i < int'(edges.size()); i++) begin
@@ -570,6 +578,151 @@ class tb_case;
         end
       end
 
+      // A's frame holds the stream while B's copy of a number that A lost waits, and its play is
+      // due two edges after A's last beat. B is disabled in the cycle after edge at, which is edge
+      // v - 1 of a register write, so the play is due at v - 1 or at v.
+      CaseDisablePlayBefore, CaseDisablePlayAt: begin
+        longint edges[$];
+        longint last_a;
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 30);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        last_a = edges[$];
+        datagram = new_datagram(0, number + 1, 10);
+        line_edges(reset_edge + 13, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(which == CaseDisablePlayBefore ? last_a + 2 : last_a + 1, SettingEnable, 2'b01);
+      end
+
+      // B's frame passes through, B is disabled from the next edge, and A's first beat one edge
+      // later preempts B's frame before its verdict. B's number is newer than A's, so B's frame
+      // is not already received after A's verdict.
+      CaseDisableHolder: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number + 5, 20);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(reset_edge + 11, SettingEnable, 2'b01);
+        datagram = new_datagram(0, number, 12);
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+      end
+
+      // B's copy waits behind A's and is dropped as already received two edges after A's last
+      // beat, which is edge v of the write that disables B
+      CaseDisableReceived: begin
+        longint edges[$];
+        longint last_a;
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 10);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        last_a = edges[$];
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(last_a + 1, SettingEnable, 2'b01);
+      end
+
+      // B's frame of 100 beats waits behind A's and is dropped when B is disabled in mid-frame. It
+      // still reaches its 97th beat at the port, and its good end still moves the lead to B.
+      CaseDisableLong: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 30);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        datagram = new_datagram(0, number + 1, 100);
+        line_edges(reset_edge + 13, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(reset_edge + 30, SettingEnable, 2'b01);
+      end
+
+      // B's first beat in the cycle in which its enable falls, edge v - 1 of the write
+      CaseDisableFirstBeat: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        add_setting(reset_edge + 10, SettingEnable, 2'b01);
+        datagram = new_datagram(0, number, 12);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        place_single(0, new_datagram(0, number + 1, 12), 0, 16, 20);
+      end
+
+      // A rejected datagram of 100 beats passes through on A, and one on B waits behind it and
+      // is dropped at its sequence beat
+      CaseOverlongRejected: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(-1, number, 100);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        place_pair(new_datagram(0, number + 1, short_beats()), 2, 1, 1, 0, 0, 16);
+      end
+
+      // Frames of 100 beats without a payload: A's passes through, B's waits behind it and plays
+      // up to its last beat, where it is known to have no channel
+      CaseOverlongUnnumbered: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(-1, number, 100);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0, 1));
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0, 1));
+        place_pair(new_datagram(0, number + 1, short_beats()), 2, 1, 1, 0, 0, 16);
+      end
+
+      // B's rejected frame waits behind A's frame, and its play is due at edge e, two edges after
+      // A's last beat. Its sequence beat, where it is known to have no channel, is captured at
+      // k = e + 1, e and e - 1, so the play starts at k - 1, at k, and not at all. In the last part
+      // A's next first beat at e preempts the play that starts at k.
+      CaseNoChannelPlay: begin
+        for (int part = 0; part < 4; part++) begin
+          longint edges[$];
+          longint base;
+          longint play_at;
+          longint sequence_at;
+          int unsigned sequence_beat;
+          tb_datagram datagram;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(0, number++, 12);
+          line_edges(base, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          play_at = edges[$] + 2;
+
+          datagram = new_datagram(-1, number++, 0, 2);
+          sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                                     sequence_wide);
+          case (part)
+            0: sequence_at = play_at + 1;
+            2: sequence_at = play_at - 1;
+            default: sequence_at = play_at;
+          endcase
+          edges.delete();
+          for (int unsigned beat = 0; beat < sequence_beat; beat++) edges.push_back(base + 2 + beat);
+          for (int unsigned beat = 0; beat < 3; beat++) edges.push_back(sequence_at + beat);
+          void'(add_copy(1, datagram, edges, 0));
+
+          if (part == 3) begin
+            datagram = new_datagram(0, number++, 8);
+            line_edges(play_at, datagram.beats, 100, edges);
+            void'(add_copy(0, datagram, edges, 0));
+          end
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -695,6 +848,27 @@ class tb_case;
         reached = counted == 3 && uncounted == 3 && b[MERGE_DUPLICATES] == 3 && b[MERGE_CUTS] == 6;
       end
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
+      CaseDisablePlayBefore: reached = b[MERGE_ACCEPTED] == 1 && b[MERGE_DELAYED] == 1;
+      CaseDisablePlayAt: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
+      CaseDisableHolder: reached = b[MERGE_CUTS] == 1 && a[MERGE_ACCEPTED] == 1;
+      CaseDisableLong: reached = b[MERGE_OVERFLOWS] == 1 && b[MERGE_ACCEPTED] == 0 && model.lead == 1;
+      CaseDisableReceived: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
+      CaseOverlongRejected: reached = a[MERGE_ACCEPTED] == 1 || b[MERGE_ACCEPTED] == 1;
+      CaseOverlongUnnumbered: reached = a[MERGE_OVERFLOWS] == 1 && b[MERGE_OVERFLOWS] == 1;
+      CaseNoChannelPlay: begin
+        int unsigned entered[$];
+
+        // Beats of each rejected copy that entered the merged stream: 2, 1, 0 and 0
+        foreach (model.frames[i]) begin
+          int unsigned count;
+
+          if (model.frames[i].channel >= 0) continue;
+          count = 0;
+          foreach (model.frames[i].merged[k]) count += model.frames[i].merged[k] >= 0;
+          entered.push_back(count);
+        end
+        reached = entered == '{2, 1, 0, 0} && b[MERGE_CUTS] == 0;
+      end
       default: reached = 1;
     endcase
     if (!reached) begin

@@ -789,7 +789,8 @@ module tb_arbiter;
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
     add_entry("first beat right after a written last beat", 2'b11, 0, CaseRoomEdge);
     add_entry("played twin preempted at its errored last beat", 2'b11, 0, CaseErroredTwin);
-    add_entry("97th beat at its play, the other line waiting", 2'b11, 0, CaseLimitPlayWaiting);
+    add_entry("97th beat at its play, the other line waiting", 2'b11, 0, CaseLimitPlayWaiting, 0, 0,
+              "the merge model plays the other line's frame at the edge of the first candidate's 97th beat");
     add_entry("97th beat at its play, a first beat at the other port", 2'b11, 0, CaseLimitPlayPort);
     add_entry("holder known to have no channel preempted", 2'b11, 0, CaseCutUnnumbered);
     add_entry("line disabled with a play due at v - 1", 2'b11, 0, CaseDisablePlayBefore);

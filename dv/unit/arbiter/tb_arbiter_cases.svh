@@ -18,6 +18,15 @@ class tb_case;
   int                     gap_high;
   int unsigned            redraws;
   int unsigned            free_orders;
+  // Model counters and lost numbers after every edge from trace_start, for the per-edge compare
+  longint                 trace_start;
+  longint                 trace_counters      [$];
+  longint                 trace_lost          [$];
+  int unsigned            received_drops      [longint];
+  // Frames that a directed case places around the 97th beat of a waiting frame: the frame, the
+  // holder before it, and the frame at the other port or waiting on the other line. The case of a
+  // preempted holder without a number keeps the holder twice and the frame that preempts it.
+  kw_merge_frame          limit_frames        [$][3];
 
   static function bit [31:0] random32();
     return $urandom;
@@ -37,6 +46,7 @@ class tb_case;
     frames[1].delete();
     by_model.delete();
     settings.delete();
+    limit_frames.delete();
   endfunction
 
   // Framing and filters of the case, the same on both lines
@@ -114,8 +124,10 @@ class tb_case;
   endfunction
 
   // A copy of a datagram on a line
+  // With no_payload the copy is not a UDP datagram (not IPv4, for example): kw_ingress marks no
+  // payload start or end in it, so it has no sequence beat.
   function tb_frame add_copy(int unsigned line, tb_datagram datagram, longint edges[$],
-                             bit fcs_error);
+                             bit fcs_error, bit no_payload = 0);
     tb_frame frame;
     int unsigned field_end;
     int unsigned sequence_beat;
@@ -129,6 +141,12 @@ class tb_case;
     frame.verdict_beat = (field_end / 16 == frame.payload_beat) ? sequence_beat : sequence_beat + 1;
     frame.finish_beat = datagram.finish_beat;
     frame.finish_position = datagram.finish_position;
+    if (no_payload) begin
+      frame.payload_beat = edges.size();
+      frame.verdict_beat = edges.size();
+      frame.finish_beat = edges.size();
+      sequence_beat = edges.size();
+    end
     frame.timestamp = {random32(), random32()};
     frame.line_verdict = datagram.channel >= 0;
     for (int i = 0; i < int'(edges.size()); i++) begin
@@ -226,13 +244,211 @@ class tb_case;
       end
       build(which);
       case_end = cut ? reset_edge + (drained() - reset_edge) / 2 : drained();
-      model.run_until(case_end);
+      run_traced();
       if (model.free_orders.size() == 0) return 1;
       free_orders += model.free_orders.size();
       problem = $sformatf("%s at edge %0d", model.free_orders[0].what,
                           model.free_orders[0].at - reset_edge);
     end
     return 0;
+  endfunction
+
+  // Run the model to the case end one edge at a time, keeping its counters after every edge
+  function void run_traced();
+    trace_start = model.now;
+    trace_counters.delete();
+    trace_lost.delete();
+    record_edge();
+    while (model.now < case_end) begin
+      model.run_until(model.now + 1);
+      record_edge();
+    end
+
+    // Drops of waiting copies already received, by edge, line and kind
+    received_drops.delete();
+    foreach (model.frames[i]) begin
+      kw_merge_frame frame;
+      longint key;
+
+      frame = model.frames[i];
+      if (!frame.received_drop) continue;
+      key = drop_key(frame.verdict_edge, frame.line, frame.verdict == MERGE_STALE);
+      if (!received_drops.exists(key)) received_drops[key] = 0;
+      received_drops[key]++;
+    end
+  endfunction
+
+  static function longint drop_key(longint at, int unsigned line, bit stale);
+    return 4 * at + 2 * longint'(line) + longint'(stale);
+  endfunction
+
+  // Copies of a line dropped at edge at as already received, as duplicates or as stale copies
+  function longint received_at(longint at, int unsigned line, bit stale);
+    longint key;
+
+    key = drop_key(at, line, stale);
+    return received_drops.exists(key) ? longint'(received_drops[key]) : 0;
+  endfunction
+
+  function void record_edge();
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < TraceCounters; k++) trace_counters.push_back(model.counters[l][k]);
+    end
+    for (int c = 0; c < int'(Channels); c++) trace_lost.push_back(model.lost[c]);
+  endfunction
+
+  // Model counter after edge at, or its value at the nearest traced edge
+  function longint counter_after(longint at, int unsigned line, int unsigned counter);
+    int edges;
+    int index;
+    int position;
+
+    edges = trace_counters.size() / (2 * TraceCounters);
+    index = (at < trace_start) ? 0 : int'(at - trace_start);
+    if (index >= edges) index = edges - 1;
+    position = (index * 2 + int'(line)) * TraceCounters + int'(counter);
+    return trace_counters[position];
+  endfunction
+
+  function longint lost_after(longint at, int unsigned channel);
+    int edges;
+    int index;
+    int position;
+
+    edges = trace_lost.size() / int'(Channels);
+    index = (at < trace_start) ? 0 : int'(at - trace_start);
+    if (index >= edges) index = edges - 1;
+    position = index * int'(Channels) + int'(channel);
+    return trace_lost[position];
+  endfunction
+
+  // Last merged edge of a frame played from edge start: each beat enters at the later of the edge
+  // after the previous beat and its capture edge plus P
+  function longint played_until(longint start, longint edges[$]);
+    longint at;
+
+    at = start - 1;
+    foreach (edges[i]) at = (at + 1 > edges[i] + PlayDelay) ? at + 1 : edges[i] + PlayDelay;
+    return at;
+  endfunction
+
+  // Line A leads and holds frame D (100 beats, back to back) waiting behind a frame H of line B
+  // that holds the stream, so that D's 97th beat is captured at c, G edges after H's last merged
+  // beat, where D is the first candidate of a play. H is played behind a frame of A. With waiting,
+  // a short frame W of B waits behind H, and otherwise B's frame F has its first beat at c. The
+  // numbers of B lie behind the newest, so B never claims the lead.
+  function void limit_round_leading(ref bit [31:0] number, input bit waiting);
+    longint base;
+    longint edges[$];
+    longint holder_edges[$];
+    longint holder_end;
+    longint limit_edge;
+    tb_datagram datagram;
+    tb_frame holder;
+    tb_frame limited;
+    tb_frame other;
+    tb_frame port;
+
+    base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+
+    // Seed the window at number and move it to number + 10
+    datagram = new_datagram(11, number, 8);
+    line_edges(base, datagram.beats, 100, edges);
+    void'(add_copy(0, datagram, edges, 0));
+    datagram = new_datagram(11, number + 10, 20);
+    line_edges(line_end(0) + 3, datagram.beats, 100, edges);
+    void'(add_copy(0, datagram, edges, 0));
+
+    // Holder H on B, every other edge, waiting behind A's frame and then played
+    datagram = new_datagram(11, number + 1, 96);
+    line_edges(edges[0] + 12, datagram.beats, 0, holder_edges);
+    holder = add_copy(1, datagram, holder_edges, 0);
+    holder_end = played_until(line_end(0) + PlayGap, holder_edges);
+    limit_edge = holder_end + PlayGap;
+
+    // Frame W of B behind the holder at its port
+    other = null;
+    if (waiting) begin
+      datagram = new_datagram(11, number + 2, 8);
+      line_edges(line_end(1) + 1, datagram.beats, 100, edges);
+      other = add_copy(1, datagram, edges, 0);
+    end
+
+    // Frame D of A with its 97th beat at the play edge
+    datagram = new_datagram(11, number + 11, 100);
+    line_edges(limit_edge - longint'(MaxBeats), datagram.beats, 100, edges);
+    limited = add_copy(0, datagram, edges, 0);
+
+    // Frame F of B with its first beat at that edge, where W is still at its port otherwise
+    if (waiting) begin
+      limit_frames.push_back('{limited.model, holder.model, other.model});
+    end else begin
+      datagram = new_datagram(11, number + 3, 8);
+      line_edges(limit_edge, datagram.beats, 100, edges);
+      port = add_copy(1, datagram, edges, 0);
+      limit_frames.push_back('{limited.model, holder.model, port.model});
+    end
+    number += 12;
+  endfunction
+
+  // Line B leads from a frame that A lost, and its frame H passes through every other edge while
+  // frame D of A waits. D's 97th beat is captured G edges after H's last beat, where D is the
+  // first candidate of a play, and B's next frame F has its first beat at that edge.
+  function void limit_round_other(ref bit [31:0] number);
+    longint base;
+    longint edges[$];
+    longint limit_edge;
+    tb_datagram datagram;
+    tb_frame holder;
+    tb_frame limited;
+    tb_frame port;
+
+    base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+    datagram = new_datagram(11, number, 8);
+    line_edges(base, datagram.beats, 100, edges);
+    void'(add_copy(1, datagram, edges, 0));
+
+    datagram = new_datagram(11, number + 1, 96);
+    line_edges(line_end(1) + 20, datagram.beats, 0, edges);
+    holder = add_copy(1, datagram, edges, 0);
+    limit_edge = line_end(1) + PlayGap;
+
+    datagram = new_datagram(11, number + 2, 100);
+    line_edges(limit_edge - longint'(MaxBeats), datagram.beats, 100, edges);
+    limited = add_copy(0, datagram, edges, 0);
+
+    datagram = new_datagram(11, number + 3, 8);
+    line_edges(limit_edge, datagram.beats, 100, edges);
+    port = add_copy(1, datagram, edges, 0);
+    limit_frames.push_back('{limited.model, holder.model, port.model});
+    number += 4;
+  endfunction
+
+  // Did the 97th beat of each limited frame come at the first edge at which it could be played,
+  // with the other frame played after it or passing through at that edge
+  function bit limit_reached(bit waiting);
+    if (limit_frames.size() == 0) return 0;
+    foreach (limit_frames[i]) begin
+      kw_merge_frame limited;
+      kw_merge_frame holder;
+      kw_merge_frame other;
+      longint limit_edge;
+
+      limited = limit_frames[i][0];
+      holder = limit_frames[i][1];
+      other = limit_frames[i][2];
+      limit_edge = holder.end_merged + PlayGap;
+      if (limited.capture[MaxBeats] != limit_edge || limited.state != MERGE_DROPPED ||
+          limited.merged[0] >= 0 || !limited.overflow || holder.verdict != MERGE_NEW ||
+          other.verdict != MERGE_NEW) begin
+        return 0;
+      end
+      if (waiting && (!holder.played || !other.played || other.first_edge() > limit_edge - PlayDelay)) begin
+        return 0;
+      end
+      if (!waiting && (other.first_edge() != limit_edge || other.played)) return 0;
+    end
+    return 1;
   endfunction
 
   // Gap between two frames of one line: 3 to 8 cycles is the line rate, with the 20 bytes of
@@ -570,6 +786,197 @@ class tb_case;
         end
       end
 
+      // A waiting frame reaches its 97th beat at the edge of its play while the other line has a
+      // frame waiting, three times
+      CaseLimitPlayWaiting: begin
+        for (int i = 0; i < 3; i++) limit_round_leading(number, 1);
+      end
+
+      // The same with a first beat at the other port at that edge, with either line leading
+      CaseLimitPlayPort: begin
+        for (int i = 0; i < 2; i++) begin
+          limit_round_leading(number, 0);
+          limit_round_other(number);
+        end
+      end
+
+      // A frame of B passes through and is known to have no channel, or no number, when a first
+      // beat of the leading line A preempts it: at its sequence beat, one beat later, halfway to its
+      // last beat and at its last beat, then at the last beat of two frames that end before their
+      // sequence beat
+      CaseCutUnnumbered: begin
+        for (int i = 0; i < 6; i++) begin
+          longint base;
+          longint edges[$];
+          longint preempt_at;
+          tb_datagram datagram;
+          tb_frame holder;
+          int unsigned sequence_beat;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(i < 4 ? -1 : 12, number + 32'(i), 20);
+          sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                                     sequence_wide);
+          line_edges(base, i < 4 ? datagram.beats : sequence_beat, 100, edges);
+          holder = add_copy(1, datagram, edges, 0);
+          case (i)
+            0: preempt_at = edges[sequence_beat];
+            1: preempt_at = edges[sequence_beat+1];
+            2: preempt_at = edges[(sequence_beat+datagram.beats)/2];
+            default: preempt_at = edges[$];
+          endcase
+          datagram = new_datagram(12, number + 32'(i) + 100, short_beats());
+          line_edges(preempt_at, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          limit_frames.push_back('{holder.model, holder.model, frames[0][$].model});
+        end
+      end
+
+      // A's frame holds the stream while B's copy of a number that A lost waits, and its play is
+      // due two edges after A's last beat. B is disabled in the cycle after edge at, which is edge
+      // v - 1 of a register write, so the play is due at v - 1 or at v.
+      CaseDisablePlayBefore, CaseDisablePlayAt: begin
+        longint edges[$];
+        longint last_a;
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 30);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        last_a = edges[$];
+        datagram = new_datagram(0, number + 1, 10);
+        line_edges(reset_edge + 13, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(which == CaseDisablePlayBefore ? last_a + 2 : last_a + 1, SettingEnable, 2'b01);
+      end
+
+      // B's frame passes through, B is disabled from the next edge, and A's first beat one edge
+      // later preempts B's frame before its verdict. B's number is newer than A's, so B's frame
+      // is not already received after A's verdict.
+      CaseDisableHolder: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number + 5, 20);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(reset_edge + 11, SettingEnable, 2'b01);
+        datagram = new_datagram(0, number, 12);
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+      end
+
+      // B's copy waits behind A's and is dropped as already received two edges after A's last
+      // beat, which is edge v of the write that disables B
+      CaseDisableReceived: begin
+        longint edges[$];
+        longint last_a;
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 10);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        last_a = edges[$];
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(last_a + 1, SettingEnable, 2'b01);
+      end
+
+      // B's frame of 100 beats waits behind A's and is dropped when B is disabled in mid-frame. It
+      // still reaches its 97th beat at the port, and its good end still moves the lead to B.
+      CaseDisableLong: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(0, number, 30);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        datagram = new_datagram(0, number + 1, 100);
+        line_edges(reset_edge + 13, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        add_setting(reset_edge + 30, SettingEnable, 2'b01);
+      end
+
+      // B's first beat in the cycle in which its enable falls, edge v - 1 of the write
+      CaseDisableFirstBeat: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        add_setting(reset_edge + 10, SettingEnable, 2'b01);
+        datagram = new_datagram(0, number, 12);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        place_single(0, new_datagram(0, number + 1, 12), 0, 16, 20);
+      end
+
+      // A rejected datagram of 100 beats passes through on A, and one on B waits behind it and
+      // is dropped at its sequence beat
+      CaseOverlongRejected: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(-1, number, 100);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0));
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0));
+        place_pair(new_datagram(0, number + 1, short_beats()), 2, 1, 1, 0, 0, 16);
+      end
+
+      // Frames of 100 beats without a payload: A's passes through, B's waits behind it and plays
+      // up to its last beat, where it is known to have no channel
+      CaseOverlongUnnumbered: begin
+        longint edges[$];
+        tb_datagram datagram;
+
+        datagram = new_datagram(-1, number, 100);
+        line_edges(reset_edge + 10, datagram.beats, 100, edges);
+        void'(add_copy(0, datagram, edges, 0, 1));
+        line_edges(reset_edge + 12, datagram.beats, 100, edges);
+        void'(add_copy(1, datagram, edges, 0, 1));
+        place_pair(new_datagram(0, number + 1, short_beats()), 2, 1, 1, 0, 0, 16);
+      end
+
+      // B's rejected frame waits behind A's frame, and its play is due at edge e, two edges after
+      // A's last beat. Its sequence beat, where it is known to have no channel, is captured at
+      // k = e + 1, e and e - 1, so the play starts at k - 1, at k, and not at all. In the last part
+      // A's next first beat at e preempts the play that starts at k.
+      CaseNoChannelPlay: begin
+        for (int part = 0; part < 4; part++) begin
+          longint edges[$];
+          longint base;
+          longint play_at;
+          longint sequence_at;
+          int unsigned sequence_beat;
+          tb_datagram datagram;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(0, number++, 12);
+          line_edges(base, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          play_at = edges[$] + 2;
+
+          datagram = new_datagram(-1, number++, 0, 2);
+          sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
+                                                     sequence_wide);
+          case (part)
+            0: sequence_at = play_at + 1;
+            2: sequence_at = play_at - 1;
+            default: sequence_at = play_at;
+          endcase
+          edges.delete();
+          for (int unsigned beat = 0; beat < sequence_beat; beat++) edges.push_back(base + 2 + beat);
+          for (int unsigned beat = 0; beat < 3; beat++) edges.push_back(sequence_at + beat);
+          void'(add_copy(1, datagram, edges, 0));
+
+          if (part == 3) begin
+            datagram = new_datagram(0, number++, 8);
+            line_edges(play_at, datagram.beats, 100, edges);
+            void'(add_copy(0, datagram, edges, 0));
+          end
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -694,7 +1101,39 @@ class tb_case;
         end
         reached = counted == 3 && uncounted == 3 && b[MERGE_DUPLICATES] == 3 && b[MERGE_CUTS] == 6;
       end
+      CaseLimitPlayWaiting: reached = limit_reached(1) && a[MERGE_OVERFLOWS] == 3;
+      CaseLimitPlayPort: reached = limit_reached(0) && a[MERGE_OVERFLOWS] == 4;
+      CaseCutUnnumbered: begin
+        reached = b[MERGE_CUTS] == 6 && a[MERGE_CUTS] == 0;
+        foreach (limit_frames[i]) begin
+          if (limit_frames[i][0].cuts != 1 || limit_frames[i][0].state != MERGE_DROPPED ||
+              limit_frames[i][0].numbered() || limit_frames[i][2].wait_of(0) != 0) begin
+            reached = 0;
+          end
+        end
+      end
       CaseEnable: reached = a[MERGE_ACCEPTED] + b[MERGE_ACCEPTED] > 0;
+      CaseDisablePlayBefore: reached = b[MERGE_ACCEPTED] == 1 && b[MERGE_DELAYED] == 1;
+      CaseDisablePlayAt: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
+      CaseDisableHolder: reached = b[MERGE_CUTS] == 1 && a[MERGE_ACCEPTED] == 1;
+      CaseDisableLong: reached = b[MERGE_OVERFLOWS] == 1 && b[MERGE_ACCEPTED] == 0 && model.lead == 1;
+      CaseDisableReceived: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
+      CaseOverlongRejected: reached = a[MERGE_ACCEPTED] == 1 || b[MERGE_ACCEPTED] == 1;
+      CaseOverlongUnnumbered: reached = a[MERGE_OVERFLOWS] == 1 && b[MERGE_OVERFLOWS] == 1;
+      CaseNoChannelPlay: begin
+        int unsigned entered[$];
+
+        // Beats of each rejected copy that entered the merged stream: 2, 1, 0 and 0
+        foreach (model.frames[i]) begin
+          int unsigned count;
+
+          if (model.frames[i].channel >= 0) continue;
+          count = 0;
+          foreach (model.frames[i].merged[k]) count += model.frames[i].merged[k] >= 0;
+          entered.push_back(count);
+        end
+        reached = entered == '{2, 1, 0, 0} && b[MERGE_CUTS] == 0;
+      end
       default: reached = 1;
     endcase
     if (!reached) begin

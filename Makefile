@@ -120,12 +120,13 @@ $(SIM_BIN): $(RTL_DEPS) $(TB_DEPS)
 	fi
 
 # Unit testbenches, dv/unit/<name>/tb.f with top module tb_<name>. A pattern rule takes one stem,
-# so each build is stamped by a file of fixed name beside its binary.
+# so each build is stamped by a file of fixed name beside its binary. The arbiter bench includes the
+# merge model of dv/tb.
 unit-%: $(BUILD_DIR)/unit/%/built ;
 
 .PRECIOUS: $(BUILD_DIR)/unit/%/built
 
-$(BUILD_DIR)/unit/%/built: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*)
+$(BUILD_DIR)/unit/%/built: $(RTL_DEPS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/tb/*.svh)
 	@test -f dv/unit/$*/tb.f || { echo "unit: dv/unit/$*/tb.f is missing"; exit 1; }
 	@mkdir -p $(@D)
 	@echo "unit: building tb_$*, log in $(@D)/build.log"

@@ -103,6 +103,11 @@ export POST_GLOBAL_ROUTE_TCL = $(KW_ROOT)/syn/pnr/post_grt.tcl
 # its 2,523 port paths and stopped global route on congestion, so the other units keep a floor of 0.
 KW_POST_GRT_HOLD_FLOOR_kw_state = 20
 KW_POST_GRT_HOLD_MARGIN_kw_state = 30
+# kw_arbiter writes each line's beat from its port straight into the RAM tiles of its buffer, and
+# lost hold on those paths to the extracted parasitics in the same way (-12.1 ps at the fast
+# corner on wdata_in of one tile), so it is repaired like kw_state.
+KW_POST_GRT_HOLD_FLOOR_kw_arbiter = 20
+KW_POST_GRT_HOLD_MARGIN_kw_arbiter = 30
 KW_POST_GRT_HOLD_FLOOR_kw_node = 15
 KW_POST_GRT_HOLD_MARGIN_kw_node = 25
 export KW_POST_GRT_HOLD_FLOOR ?= $(or $(KW_POST_GRT_HOLD_FLOOR_$(KW_UNIT)),0)

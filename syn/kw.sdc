@@ -88,19 +88,21 @@ kw_budget score_i* in [expr {$clock_period - 900}]
 # The payload end of kw_ingress is decoded from its capture flops in the capture cycle and drives
 # the acceptance and slot logic of kw_msgsplit through the line select of kw_arbiter. Before
 # placement kw_ingress needs about 820 ps for it and kw_msgsplit about 570 ps after it. kw_ingress
-# keeps its 1,400 ps, kw_arbiter gets 300 ps for the two-way select and its route, and kw_msgsplit
-# the remaining 1,080 ps. Every other field of the beat leaves a register, through at most the gate
+# keeps its 1,400 ps, kw_arbiter gets 400 ps for the two-way select, the cut and its route, and
+# kw_msgsplit the remaining 980 ps. At a split of 300 ps for kw_arbiter and 1,080 ps for
+# kw_msgsplit, the routed kw_arbiter missed by 42.6 ps on this path, four gates and its port
+# buffers, while the routed kw_msgsplit had 183.0 ps to spare after it. Every other field of the beat leaves a register, through at most the gate
 # with the beat's valid and the line select, and so does every field of the message map except the
 # current beat, which passes through kw_msgsplit without logic. beat_t and split_t therefore keep
 # the registered boundary.
 if {[current_design] eq "kw_arbiter"} {
-  kw_budget beat_end_o* out 1080
+  kw_budget beat_end_o* out 980
 } else {
   kw_budget beat_end_o* out 1380
 }
 kw_budget beat_end_a_i* in 1400
 kw_budget beat_end_b_i* in 1400
-kw_budget beat_end_i* in 1700
+kw_budget beat_end_i* in 1800
 
 # Reset
 # At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release

@@ -634,8 +634,8 @@ without a verdict.
 A play is chosen one cycle before its first beat enters, because the buffer read is registered.
 When the frame's 97th beat arrives at its port in the cycle of that first beat, the play is dropped
 in that cycle and the first beat does not enter. The stream is then free for a first beat at
-either port, but another waiting frame can only start one edge later than rule 1 of the
-specification gives.
+either port, and the next play is chosen in that cycle, so it starts one edge later, as the
+specification gives for a first candidate that reaches its 97th beat.
 
 Sequence numbers and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

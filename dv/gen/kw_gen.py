@@ -2319,7 +2319,8 @@ def gen_ab_rate(rng, beats=100000):
     feed, stim, prof, lines = ab_feed(rng, n_types=2)
     feed.types = {t: feed.types[t] for t in sorted(feed.types)[:2]}
     feed.options["no_loss"] = 1
-    target = 0
+    # Open at the largest skew, so that every run reaches it, then move at random
+    target = RATE_SKEW * rng.choice((-1, 1))
     skew = 0
     widest = 0
     while min(lines.beats) < beats:

@@ -2321,10 +2321,12 @@ def gen_ab_rate(rng, beats=100000):
     feed.options["no_loss"] = 1
     # Open at the largest skew, so that every run reaches it, then move at random
     target = RATE_SKEW * rng.choice((-1, 1))
+    opening = True
     skew = 0
     widest = 0
     while min(lines.beats) < beats:
-        if rng.randrange(150) == 0:
+        opening = opening and skew != target
+        if not opening and rng.randrange(150) == 0:
             target = rng.randrange(-RATE_SKEW, RATE_SKEW + 1)
         step = max(-8, min(8, target - skew))
         # A line whose delay shrinks can only catch up while the source pauses

@@ -57,20 +57,21 @@ same checks as CI.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `elab`, `test`, `formal`, `coverage-ci` and `mutants`, as CI runs them |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, the three layout builds and the proof build |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, the four layout builds and the proof build |
 | `make elab` | Yosys elaboration of the shipped build, which fails on a latch, a loop inside a module, or an undriven or multiply driven net |
 | `make test` | every unit testbench and every top-level test of `dv/tests/tests.txt` |
 | `make test TEST=<name> SEED=<n>` | one test, for example `make test TEST=swap_under_load SEED=3` |
 | `make formal` | SymbiYosys proofs of fixed latency, context atomicity and ordering |
 | `make coverage`, `make coverage-ci` | line, branch and cover-point coverage of every top-level test, or of the tests of `dv/coverage/ci_tests.txt`, failing under 90% or on an unhit bin |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against its test (`MUTANT=<id>` runs one row on its own copy) |
-| `make targets` | the four targets at their full figures, and `random` seed 4, on the shipped build |
+| `make targets` | the four targets at their full figures, `random` seed 4 and the A/B rate target `ab_rate`, on the shipped build |
 | `make synth`, `make synth-unit UNIT=<unit>` | ASAP7 synthesis of every unit (or one) at the shipped size, timed per stage edge before placement |
 | `make fanout` | the largest fan-out of each unit at the shipped and layout builds, failing on a driver that drives more loads at the shipped build |
 | `make pnr`, `make pnr UNIT=<unit>` | OpenROAD layout and sign-off of every unit (or one) at its layout build |
-| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, `smoke` and `random` seed 1 on its netlist in Verilator, and a reset from unknown state in Icarus |
+| `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, `smoke`, `random`, `ab_reset` and `ab_swap` seed 1 on its netlist in Verilator, and a reset from unknown state in Icarus |
+| `make gls-rtl` | the same testbench builds and tests on the RTL instead of the netlist, to check them without a synthesis run |
 
-The last five targets are not part of CI. `make gls` needs about 9 GB of free memory. You can
+The last six targets are not part of CI. `make gls` needs about 9 GB of free memory. You can
 build the top-level testbench at another build of the configuration struct with `SIM_BUILD`, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
 faster than the shipped size.
@@ -84,16 +85,18 @@ one value of it. Only `KW_CFG` ships.
 | `KW_CFG_PNR` | 8 trees, 256 comparators | `make pnr` of `kw_msgsplit`, `kw_ctx`, `kw_ingress`, `kw_csr` and `kw_align` |
 | `KW_CFG_PNR_REDUCED` | 1 tree, 32 comparators, 64 instruments, 4 types of 8 descriptors, 8 features, 2 feature lanes | `make pnr` of the six units past 40,000 cells at `KW_CFG_PNR` (`kw_extract`, `kw_instcam`, `kw_feature`, `kw_binner`, `kw_node`, `kw_tree`) |
 | `KW_CFG_PNR_STATE` | 8 trees, 256 comparators, 2 state words | `make pnr` of `kw_state`, which passes 40,000 cells at `KW_CFG_PNR` |
+| `KW_CFG_PNR_ARBITER` | 8 trees, 256 comparators, 4 filter entries | `make pnr` of `kw_arbiter`, which has 72,570 cells at `KW_CFG_PNR` (each channel window takes about 3,200) |
 | `KW_CFG_SMALL` | 2 trees, 64 comparators | `make coverage`, `make coverage-ci`, `make mutants`, `make gls` |
-| `KW_CFG_FORMAL` | 2 trees of depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one filter entry, a log FIFO of 2 | `make formal` |
+| `KW_CFG_FORMAL` | 2 trees of depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one filter entry, a log FIFO of 2 | `make formal` (the proof `arbiter_queue` takes line buffers of 128 beats, so that two frames can wait in one line) |
 
 ## Release status
 
 Release 1.0 is commit 45268c1 (tag `v1.0`), the single-line block, with the RTL of commit 5321adb.
 This version adds the second line with A/B arbitration to it and is not a release. The second line
 adds `kw_arbiter` and changes `kw_top`, `kw_ingress`, `kw_msgsplit`, `kw_csr` and `kw_pkg`. The
-table below and the figures under Results are those of release 1.0. Of its checks only `.ci/run`
-has run on this version, and the second line has its own results below (see Second line).
+table below and the figures under Results are those of release 1.0, and the second line has its
+own results below (see Second line). Its layout misses WC setup by 2.2 ps after two attempts, and
+the merge model still lags the specification on a few rules (see Known issues).
 `syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps 50 ps.
 
 | Release criterion (release 1.0) | Checked by | Status |
@@ -158,18 +161,24 @@ Notes on the figures:
 
 ### Second line
 
-These figures are of this version, at the build that each row names. The A/B tests drive both
-ports from scapy frames of both lines and check the merged stream, every record, log copy and
+These figures are of this version, at the build and commit that each row names. The A/B tests drive
+both ports from scapy frames of both lines and check the merged stream, every record, log copy and
 counter against a cycle-level merge model in front of the transaction-level model.
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | commit 60023ae, on an 8-core machine with nothing else running: status 0 in 1,462 s, with 81 of 81 tests (76 top-level tests at the shipped size and 5 unit testbenches), every proof, CI coverage of 1,053 of 1,053 lines, 840 of 845 branches and 186 of 186 bins, and 45 mutant rows, 44 killed and 1 proved equivalent. Not run on 2 cores |
-| Every A/B test of the list at seeds 1 to 4 | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row of the list passes at seed 1 (with `ab_overlong` seeds 1 to 10, `ab_overflow` 1 to 4), and the arbiter unit testbench passes its directed cases and random seeds 1 to 200 |
-| Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter` and `arbiter_window` at `KW_CFG_FORMAL` | 34 properties by k-induction at depth 6 and 6 at depth 4, each also concurrent SVA bound in every top-level test |
-| Coverage of every test | `make coverage-select` at `KW_CFG_SMALL`, line `total`, on the RTL before the 96-beat cut | 1,049 of 1,049 lines, 833 of 839 branches (6 branches of `kw_arbiter` and `kw_arbiter_line` unhit), 186 of 186 bins, and the 18 tests of the CI list reach all 1,453 points |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | CI_FIGURES |
+| A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
+| The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
+| Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row at seeds 1 and 2 with `smoke` and `random` seed 1 (38 of 38, commit 59b3f95), `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
+| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge | 33 directed cases and random seeds 1 to 300 pass, with five directed cases marked known issues (see Known issues) |
+| Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 39 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, and the second played, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal`: 174 properties and 33 cover points in 141 s, on a machine shared with a layout |
+| Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,053 of 1,053 lines, 840 of 845 branches, 197 of 197 bins (commit 59b3f95, before one exclusion) |
+| Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
-| `kw_arbiter` synthesized and timed at the shipped size | `make synth-unit UNIT=kw_arbiter`, line `synth: worst setup slack` | 73,752 cells, 4,729 flops, 12 RAM tiles, worst setup +115 ps (its side of the crossing to `kw_msgsplit`), E0 +234 ps, E1 +357 ps, on an earlier RTL of `kw_arbiter` and `kw_arbiter_line`, before the last two fixes |
+| Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,570 cells, 4,735 flops, 12 RAM tiles, +129.2 ps (its side of the payload-end crossing, commit 5676e97), E0 +262.3 ps, E1 +343.1 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (286d346, with the earlier crossing split) |
+| Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | missed after two attempts, best figure WC setup -2.2 ps (see Layout) |
+| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | GLS_FIGURES |
 
 ### Layout
 
@@ -183,11 +192,25 @@ with the earlier `syn/kw.sdc`, which applied the whole setup uncertainty to hold
 RTL and port loads of those units have not changed since. The rows at 25 ps were laid out from
 commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the `kw_state` row from commit
 486ad58 (the same RTL at its own layout build). The first attempt on `kw_state` at 25 ps, at
-`KW_CFG_PNR`, ran out of memory in its detailed route.
+`KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` and `kw_arbiter` were laid out
+with the second line (commit 5676e97). The rows of `kw_ingress` and `kw_csr` are of the single-line
+RTL, and their second-line changes have been synthesized (Second line) but not laid out again.
+
+`kw_arbiter` misses WC setup after two attempts. Both fail on the payload end, which enters from
+`kw_ingress` late in the cycle, passes the line select and the cut of `kw_arbiter` and ends in
+`kw_msgsplit`. The first attempt (commit 0ccfbfd, 42,138 cells) had 300 ps for it and missed by
+42.6 ps at WC setup and by 12.1 ps at BC hold on the RAM write data of one tile. The second
+attempt gave `kw_arbiter` 400 ps of the crossing, taken from `kw_msgsplit`, which passes with it,
+and repaired hold after global route as for `kw_state`. The payload end then passed
+(+28.3 ps), hold was met at both corners and no router violation was left, but WC setup missed by
+2.2 ps on one endpoint, bit 1 of line A's ring head (`g_line[0].u_line.head_q`). That path starts at
+line B's registered beat (`beat_b_i`) and runs through more than 30 gates, among them chains of
+XNOR and OR5 gates of number compares, to the head pointer, which moves when line A releases a
+frame. Shortening it in the RTL is left to do.
 
 | Unit | Build | RTL | Hold uncertainty (ps) | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---|
-| `kw_msgsplit` | `KW_CFG_PNR` | 674f59d | 50 | 4,157 | +453.2 | +937.4 | +67.5 | +18.4 | 0 | pass |
+| `kw_msgsplit` | `KW_CFG_PNR` | 5676e97 | 25 | 3,267 | +152.5 | +568.7 | +20.4 | +10.6 | 0 | pass |
 | `kw_ctx` | `KW_CFG_PNR` | 2ee5bea | 25 | 6,457 | +1,525.7 | +1,879.5 | +26.7 | +4.2 | 0 | pass |
 | `kw_node` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 19,173 | +164.3 | +670.6 | +91.3 | +13.7 | 0 | pass |
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
@@ -199,6 +222,7 @@ commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the `kw_state` 
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
 | `kw_state` | `KW_CFG_PNR_STATE` | 8a632a9 | 25 | 29,627 | +165.5 | +490.5 | +28.8 | +16.3 | 0 | pass |
+| `kw_arbiter` | `KW_CFG_PNR_ARBITER` | 5676e97 | 25 | 44,460 | -2.2 | +188.0 | +66.4 | +9.1 | 0 | fail |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).

@@ -231,7 +231,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| Figures of earlier RTL | The six layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d, and the RTL of those six units has not changed since. The layout rows of `kw_ingress` and `kw_csr` are of the single-line RTL. |
+| Figures of earlier RTL | The six layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d. The RTL of `kw_node`, `kw_tree`, `kw_feature`, `kw_binner` and `kw_instcam` has not changed since, while `kw_csr` (50 ps) and `kw_ingress` (25 ps) changed with the second line and their layout rows are of the single-line RTL. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |

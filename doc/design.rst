@@ -167,7 +167,8 @@ cycle and the type last, and registers one entry at E1. The lane selects from E1
 start from registers with no context multiplexer in front of them.
 
 The front end is timed both unit by unit and as one block. ``make synth-unit UNIT=kw_front``
-synthesizes the three units together, as ``kw_top`` connects them, so the paths through
+synthesizes its units together (both ``kw_ingress``, ``kw_arbiter``, ``kw_msgsplit`` and
+``kw_extract``), as ``kw_top`` connects them, so the paths through
 ``beat_t``, ``beat_end_t`` and ``split_t`` are timed whole. The table gives the worst setup slack
 of each front-end stage (slow corner, 2.78 ns, before placement).
 
@@ -179,10 +180,14 @@ of each front-end stage (slow corner, 2.78 ns, before placement).
      - Worst slack
    * - ``kw_ingress``
      - capture flops to the ``beat_end_o`` budget (1,400 ps)
-     - 532.0 ps
+     - 510.2 ps
+   * - ``kw_arbiter``
+     - ``beat_end_a_i`` and ``beat_end_b_i`` (arriving at 1,400 ps) to the ``beat_end_o`` budget
+       (980 ps left)
+     - 129.2 ps
    * - ``kw_msgsplit``
-     - ``beat_end_i`` (arriving at 1,400 ps) to the E1 message map
-     - 723.1 ps
+     - ``beat_end_i`` (arriving at 1,800 ps) to the E1 message map
+     - 209.4 ps
    * - ``kw_extract``
      - E0 window to the E1 type entry
      - 775.8 ps
@@ -190,12 +195,13 @@ of each front-end stage (slow corner, 2.78 ns, before placement).
      - E1 to the E2 slot, key, lane selects and field overflow count
      - 682.7 ps
    * - ``kw_front``
-     - every path of the three units
-     - 1,053.5 ps
+     - every path of the front-end units
+     - 306.0 ps
 
-In ``kw_front`` the worst path runs from the E1 message map to the field overflow count at E2.
-The E1 registers of ``kw_msgsplit``, at the end of the chain from the capture flops through the
-payload end, have 1,092.1 ps, and the ``kw_extract`` type entry has 1,089.9 ps.
+In ``kw_front`` the worst path runs from the line settings of ``kw_csr`` (``arbiter_config``, a
+port of the block) into the line logic of ``kw_arbiter``. The E1 registers of ``kw_msgsplit``, at
+the end of the chain from the capture flops through the line select and the payload end, have
+311.1 ps, and the ``kw_extract`` type entry has 308.3 ps.
 
 Slot fields
 -----------

@@ -176,7 +176,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,053 of 1,053 lines, 840 of 845 branches, 197 of 197 bins (commit 59b3f95, before one exclusion) |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
-| Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,570 cells, 4,735 flops, 12 RAM tiles, +129.2 ps (its side of the payload-end crossing, commit 5676e97), E0 +262.3 ps, E1 +343.1 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (286d346, with the earlier crossing split) |
+| Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,570 cells, 4,735 flops, 12 RAM tiles, +129.2 ps (its side of the payload-end crossing, commit 5676e97), E0 +262.3 ps, E1 +343.1 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
 | Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | missed after two attempts, best figure WC setup -2.2 ps (see Layout) |
 | Gate-level check with both lines | `make gls`, line `passed on the netlist of` | GLS_FIGURES |
 

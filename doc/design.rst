@@ -198,8 +198,8 @@ of each front-end stage (slow corner, 2.78 ns, before placement).
      - every path of the front-end units
      - 306.0 ps
 
-In ``kw_front`` the worst path runs from the line settings of ``kw_csr`` (``arbiter_config``, a
-port of the block) into the line logic of ``kw_arbiter``. The E1 registers of ``kw_msgsplit``, at
+In ``kw_front`` the worst path runs from the line settings of ``kw_csr`` (``arbiter_config``, an
+input of ``kw_front``) into the line logic of ``kw_arbiter``. The E1 registers of ``kw_msgsplit``, at
 the end of the chain from the capture flops through the line select and the payload end, have
 311.1 ps, and the ``kw_extract`` type entry has 308.3 ps.
 

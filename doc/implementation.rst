@@ -361,12 +361,17 @@ timing step and ``scripts/synth_table.py`` both fail on an edge or a group witho
 Gate-level netlist
 ~~~~~~~~~~~~~~~~~~
 
-``make gls`` synthesizes the whole ``kw_top`` at ``KW_CFG_SMALL`` with ORFS, runs ``smoke`` and
-``random`` seed 1 on its netlist in Verilator, and resets the netlist from unknown state in Icarus.
+``make gls`` synthesizes the whole ``kw_top`` at ``KW_CFG_SMALL`` with ORFS, runs ``smoke``,
+``random``, ``ab_reset`` and ``ab_swap`` seed 1 on its netlist in Verilator, and resets the netlist
+from unknown state in Icarus, with both lines driven alike and all 15 valid, ready and response bits
+checked. The two A/B tests run both lines with wandering skew, loss and FCS errors, and
+``ab_reset`` resets the block in mid-traffic. ``make gls-rtl`` runs the same builds and tests on
+the RTL (for Icarus, a flat Verilog copy that Yosys writes), to check the testbench side without a
+synthesis run. GLS_IMPL
 The whole block is synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so
 synthesis merges the register copies there, which changes no function.
 
-Its last run was on commit 5321adb (RTL 8a632a9 with the layout build of ``kw_state``). The netlist
+Its last run on the single-line block was on commit 5321adb (RTL 8a632a9 with the layout build of ``kw_state``). The netlist
 had 658,747 cells, 66,829 flops and 20 RAM tiles, with +603.6 ps of setup slack before placement at
 the slow corner. Both tests passed, with every record compared bit for bit at L = 10 and spread 0
 (762 records of 929 messages in ``random``). In Icarus 11 of the 14 valid, ready and response bits
@@ -390,12 +395,14 @@ Layout flow
 (``syn/config.mk``) and one set of constraints (``syn/kw.sdc``). The whole block is far past 40,000
 cells at every build that the testbench runs (607,082 cells at ``KW_CFG_SMALL`` in ``make gls``), so
 it is laid out unit by unit. Five units use the layout build ``KW_CFG_PNR`` (8 trees,
-256 comparators and the shipped size of everything else). The seven that pass 40,000 cells at that
+256 comparators and the shipped size of everything else). The eight that pass 40,000 cells at that
 build use a reduced layout build, which brings each of them under 40,000 cells (see `Reduced layout
 build`_). ``kw_extract``, ``kw_instcam``, ``kw_feature``, ``kw_binner``, ``kw_node`` and ``kw_tree``
 use ``KW_CFG_PNR_REDUCED`` (1 tree, 32 comparators, 64 instruments, 4 types of 8 descriptors,
-8 features and 2 feature lanes), and ``kw_state`` uses ``KW_CFG_PNR_STATE`` (``KW_CFG_PNR`` with
-2 state words).
+8 features and 2 feature lanes), ``kw_state`` uses ``KW_CFG_PNR_STATE`` (``KW_CFG_PNR`` with
+2 state words), and ``kw_arbiter`` uses ``KW_CFG_PNR_ARBITER`` (``KW_CFG_PNR`` with 4 filter entries,
+36,805 cells against 72,570, each channel window taking about 3,200 cells, while the buffers,
+play logic and merge of both lines keep their size).
 
 Each unit is elaborated inside ``kw_top`` as for synthesis, then placed, given a clock tree and
 routed. ``syn/pnr/report.tcl`` checks the result with OpenRCX parasitics at both corners, against
@@ -795,8 +802,11 @@ Front-end crossings
 ~~~~~~~~~~~~~~~~~~~
 
 ``split_t.current`` passes the ``kw_ingress`` capture flops through ``kw_msgsplit`` without logic,
-and the payload end (``beat_end_t``) is split 1,400 ps (``kw_ingress``) to 1,380 ps
-(``kw_msgsplit``). Each unit meets its side of these budgets after layout, but the wire between
-unit floorplans is only in the budgets, and the three front-end units have been timed together
-(``kw_front``) only before placement. The ``valid`` and ``start`` fields of ``beat_t`` pass one AND
+and the payload end (``beat_end_t``) is split 1,400 ps (``kw_ingress``), 400 ps (the line select
+and cut of ``kw_arbiter``) and 980 ps (``kw_msgsplit``). ``kw_ingress`` and ``kw_msgsplit`` meet
+their sides after layout, and so does ``kw_arbiter`` on this path (+28.3 ps) in its second layout,
+which misses on another path. At 300 ps for ``kw_arbiter`` and 1,080 ps for ``kw_msgsplit`` the
+first layout of ``kw_arbiter`` missed by 42.6 ps here, so 100 ps moved from ``kw_msgsplit``, whose
+layout kept 152.5 ps. The wire between unit floorplans is only in the budgets, and the front-end
+units have been timed together (``kw_front``) only before placement. The ``valid`` and ``start`` fields of ``beat_t`` pass one AND
 gate after their flops and are budgeted as registered.

@@ -523,6 +523,8 @@ the setup uncertainty to hold as well, and the RTL of those units has not change
 25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the
 ``kw_state`` row from commit 486ad58 (the same RTL, with the layout build ``KW_CFG_PNR_STATE`` and
 its utilization). Its first attempt at 25 ps did not finish (see `Layout attempts of kw_state`_).
+``kw_msgsplit`` and ``kw_arbiter`` were laid out with the second line, and the README gives the two
+attempts of ``kw_arbiter``.
 The detailed route of ``kw_extract`` was stopped once in its second pass to free memory, and
 ``make pnr UNIT=kw_extract NUM_CORES=6 PNR_RESUME=1`` ran it again from global route, so its time of
 stages leaves out the stopped route.
@@ -546,18 +548,46 @@ stages leaves out the stopped route.
      - Result
    * - ``kw_msgsplit``
      - ``KW_CFG_PNR``
-     - 674f59d
-     - 50 ps
-     - 4,157
-     - 433
-     - +453.2
-     - +937.4
-     - +67.5
-     - +18.4
+     - 5676e97
+     - 25 ps
+     - 3,267
+     - 374
+     - +152.5
+     - +568.7
+     - +20.4
+     - +10.6
      - 0
-     - 9 min
-     - 1.9 GB
+     - 8 min
+     - 3.4 GB
      - pass
+   * - ``kw_arbiter``, first attempt
+     - ``KW_CFG_PNR_ARBITER``
+     - 0ccfbfd
+     - 25 ps
+     - 42,138
+     - 8,291
+     - -42.6 (-198.6)
+     - +104.5
+     - +40.7
+     - -12.1 (-59.6)
+     - 0
+     - 74 min
+     - 15.6 GB
+     - fail
+   * - ``kw_arbiter``, second attempt
+     - ``KW_CFG_PNR_ARBITER``
+     - 5676e97
+     - 25 ps
+     - 44,460
+     - 8,462
+     - -2.2 (-2.2)
+     - +188.0
+     - +66.4
+     - +9.1
+     - 0
+     - 55 min
+     - 15.4 GB
+     - fail
    * - ``kw_ctx``
      - ``KW_CFG_PNR``
      - 2ee5bea

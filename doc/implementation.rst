@@ -557,8 +557,8 @@ stages leaves out the stopped route.
      - +20.4
      - +10.6
      - 0
-     - 8 min
-     - 3.4 GB
+     - 7 min
+     - 1.9 GB
      - pass
    * - ``kw_arbiter``, first attempt
      - ``KW_CFG_PNR_ARBITER``
@@ -571,8 +571,8 @@ stages leaves out the stopped route.
      - +40.7
      - -12.1 (-59.6)
      - 0
-     - 74 min
-     - 15.6 GB
+     - 73 min
+     - 14.9 GB
      - fail
    * - ``kw_arbiter``, second attempt
      - ``KW_CFG_PNR_ARBITER``

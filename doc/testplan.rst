@@ -191,7 +191,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 74 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 77 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -653,7 +653,18 @@ Tests
        another channel, of 10 and of 60 beats, wait until its buffer is full, on each line in
        turn; then a frame of more than 96 beats on each line alone
      - ``OVERFLOW`` at a first beat for frame places and for beats, and at the 97th beat, on both
-       lines (``expect_overflow``); delayed plays of the frames that were kept
+       lines (``expect_overflow``); delayed plays of the frames that were kept; on each line, frames
+       past 96 beats whose 97th beat comes after their release (judged new and passed through,
+       cut at a duplicate and at a stale verdict, dropped as already received), each required at
+       least once (``expect_released_overflow``)
+   * - ``ab_play_drop``
+     - one line sends frames back to back while the other line's frame and its long frame wait
+       behind them, so that the long frame's 97th beat falls at the next edge at which a play can
+       start
+     - no play starts at that edge when the long frame is the first candidate, the stream is free
+       there for a first beat at the other port, and the next play starts one edge later; each form
+       (another line's frame waiting, a first beat at that edge, behind a frame of its own line,
+       behind a frame of the other line) is counted and required (``expect_play_drop``)
    * - ``ab_overlong``
      - with each line in turn leading, frames of 100 to 130 beats with eight messages: one on the
        leading line alone, and with a twin on the other line starting 1 edge earlier, in the same

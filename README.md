@@ -241,7 +241,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L. |
 | Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. GLS_KNOWN |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails, and five directed cases of the arbiter unit testbench that reach them are marked known issues (they print `KNOWN` and do not fail the bench). A model change for all of them and tests that reach them are on the branch `wip-model-disable-edges`, which has not been built or run in its final form. |
-| Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list. Fixes of the last two are on the branch `wip-testbench-faults`, not run in the whole list. |
+| Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list. Fixes of all three are on the branch `wip-testbench-faults`, not run in the whole list, and there the new swap check of `ab_swap` still fails at seeds 3 and 4, where no swap flips while a dual-line frame waits or plays. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |
 | Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) is reached only in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
 | Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |

@@ -367,7 +367,14 @@ from unknown state in Icarus, with both lines driven alike and all 15 valid, rea
 checked. The two A/B tests run both lines with wandering skew, loss and FCS errors, and
 ``ab_reset`` resets the block in mid-traffic. ``make gls-rtl`` runs the same builds and tests on
 the RTL (for Icarus, a flat Verilog copy that Yosys writes), to check the testbench side without a
-synthesis run. GLS_IMPL
+synthesis run.
+
+With the second line it ran on commit 47e2315. The netlist had 741,702 cells, 74,657 flops and
+32 RAM tiles. All four tests passed with every record compared bit for bit (762 records in
+``random``, 307 after the reset in ``ab_reset``, 605 in ``ab_swap``), and all 15 control outputs
+were known through reset with the data inputs at zero and unknown (12 of 15 unknown before reset).
+Synthesis took 1,857 s at up to 2.6 GB, flattening 208 s at 8.6 GB and the Verilator build 793 s at
+9.5 GB, on six cores beside a CI run on the other two.
 The whole block is synthesized by ORFS from the RTL, not through ``scripts/extract_unit.tcl``, so
 synthesis merges the register copies there, which changes no function.
 

@@ -71,7 +71,7 @@ same checks as CI.
 | `make gls` | ORFS synthesis of the whole `kw_top` at `KW_CFG_SMALL`, `smoke`, `random`, `ab_reset` and `ab_swap` seed 1 on its netlist in Verilator, and a reset from unknown state in Icarus |
 | `make gls-rtl` | the same testbench builds and tests on the RTL instead of the netlist, to check them without a synthesis run |
 
-The last six targets are not part of CI. `make gls` needs about 9 GB of free memory. You can
+The last six targets are not part of CI. `make gls` needs about 10 GB of free memory. You can
 build the top-level testbench at another build of the configuration struct with `SIM_BUILD`, for
 example `make test SIM_BUILD=KW_CFG_PNR BUILD_DIR=build/pnr TEST=smoke`, which builds several times
 faster than the shipped size.
@@ -134,7 +134,7 @@ the test plan describes.
 | Fixed latency, context atomicity and ordering | `make formal` at `KW_CFG_FORMAL`, lines `formal: <proof> <property>` | 8a632a9 (commit 5321adb) | 90 of 90 properties by k-induction, 15 of 15 cover points |
 | 30 one-line RTL faults caught | `make mutants` at `KW_CFG_SMALL`, line `mutants: <n> equivalent, <n> killed` | 8a632a9 (commit 5321adb) | 34 rows, 33 killed, 1 proved equivalent, none waived |
 | The full-size design synthesized and timed | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | 674f59d, and 8a632a9 for `kw_state`, `kw_ingress` and `kw_ctx` | every stage edge E0 to E10 positive, from +181.5 ps (`kw_state`, E3) to +2,137.3 ps (E0), and every unit but `kw_instcam` (-127.2 ps) meets its budgets |
-| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL`, lines `reset: data inputs` and `passed on the netlist of` | 8a632a9 (commit 5321adb) | `smoke` and `random` seed 1 pass on the netlist of 658,747 cells, and all 14 control outputs are known through reset |
+| The synthesized netlist passes a top-level test and leaves reset with every control output known | `make gls` at `KW_CFG_SMALL`, lines `reset: data inputs` and `passed on the netlist of` | 8a632a9 (commit 5321adb; see Second line for this version) | `smoke` and `random` seed 1 pass on the netlist of 658,747 cells, and all 14 control outputs are known through reset |
 | CI within 30 minutes on 8 cores and 100 minutes on 2 | `.ci/run` on a clean clone with an empty `HOME` on an otherwise idle machine, line `finished with status 0` | 8a632a9 (commit 5321adb) | 1,087 s on 8 cores, 3,072 s on 2 cores (`taskset -c 0,1`) |
 
 Notes on the figures:
@@ -178,7 +178,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,570 cells, 4,735 flops, 12 RAM tiles, +129.2 ps (its side of the payload-end crossing, commit 5676e97), E0 +262.3 ps, E1 +343.1 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
 | Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | missed after two attempts, best figure WC setup -2.2 ps (see Layout) |
-| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | GLS_FIGURES |
+| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 47e2315): netlist of 741,702 cells, 74,657 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown |
 
 ### Layout
 
@@ -239,7 +239,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the twelve layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L. |
-| Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. GLS_KNOWN |
+| Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails, and five directed cases of the arbiter unit testbench that reach them are marked known issues (they print `KNOWN` and do not fail the bench). A model change for all of them and tests that reach them are on the branch `wip-model-disable-edges`, which has not been built or run in its final form. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list. Fixes of all three are on the branch `wip-testbench-faults`, not run in the whole list, and there the new swap check of `ab_swap` still fails at seeds 3 and 4, where no swap flips while a dual-line frame waits or plays. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |

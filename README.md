@@ -167,7 +167,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | CI_FIGURES |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | commit 47e2315, 2 cores (`taskset -c 0,1`) beside `make gls` on the other six: lint and elaboration pass, 82 of 82 tests (77 top-level at the shipped size and 5 unit testbenches, testbench build 996 s), 16 proofs in 180 s, CI coverage of 1,053 of 1,053 lines, 846 of 850 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (1,202 s). Status 0 in 4,101 s (68.4 minutes). On 8 cores it was last run at commit 60023ae (1,462 s) |
 | A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
 | The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
 | Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row at seeds 1 and 2 with `smoke` and `random` seed 1 (38 of 38, commit 59b3f95), `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |

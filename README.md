@@ -171,7 +171,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
 | The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
 | Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row at seeds 1 and 2 with `smoke` and `random` seed 1 (38 of 38, commit 59b3f95), `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
-| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge | 33 directed cases and random seeds 1 to 300 pass, with five directed cases marked known issues (see Known issues) |
+| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge | 33 directed cases and random seeds 1 to 300 pass, with four directed cases failing as marked known issues and a fifth marked case passing (see Known issues) |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 39 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, and the second played, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal`: 174 properties and 33 cover points in 141 s, on a machine shared with a layout |
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,053 of 1,053 lines, 840 of 845 branches, 197 of 197 bins (commit 59b3f95, before one exclusion) |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
@@ -240,7 +240,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L. |
 | Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. |
-| Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails, and five directed cases of the arbiter unit testbench that reach them are marked known issues (they print `KNOWN` and do not fail the bench). A model change for all of them and tests that reach them are on the branch `wip-model-disable-edges`, which has not been built or run in its final form. |
+| Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails, and four directed cases of the arbiter unit testbench that reach them are marked known issues (they print `KNOWN` and do not fail the bench). A fifth case, marked while the model lagged the 97th-beat play rule, now passes and still carries its mark. A model change for all of them and tests that reach them are on the branch `wip-model-disable-edges`, which has not been built or run in its final form. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list. Fixes of all three are on the branch `wip-testbench-faults`, not run in the whole list, and there the new swap check of `ab_swap` still fails at seeds 3 and 4, where no swap flips while a dual-line frame waits or plays. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |
 | Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) is reached only in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |

@@ -106,8 +106,10 @@ kw_budget beat_end_i* in 1800
 
 # Reset
 # At the top, rst_n only reaches the two stages of the reset synchronizer, which resolve a release
-# near the clock edge. A unit port rst_n is the synchronized reset and stays timed.
-if {[llength [get_ports -quiet s_axis_tvalid]] && [llength [get_ports -quiet rst_n]]} {
+# near the clock edge. A unit port rst_n is the synchronized reset and stays timed, so its recovery
+# and removal are checked at every reset pin. kw_ingress has the port names of the top too, so the
+# design name decides.
+if {[current_design] eq "kw_top"} {
   set_false_path -from [get_ports rst_n]
 }
 

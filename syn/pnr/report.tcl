@@ -89,6 +89,29 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Report recovery and removal at the asynchronous reset pins. A unit with reset flops must have
+# these checks, so finding none (a false path on its reset, say) fails too.
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins]} {
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {recovery max removal min} {
+      set paths [find_timing_paths -to $async_pins -path_delay $min_max -corner $corner \
+        -sort_by_slack -group_path_count 1]
+      if {![llength $paths]} {
+        fail "no $check check at $corner on [llength $async_pins] asynchronous pins"
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      puts [format "pnr: %s %s worst slack %.1f ps on %d asynchronous pins" $corner $check $slack \
+        [llength $async_pins]]
+      lappend worst "${corner}_${check}_wns=[format %.1f $slack]"
+      if {$slack < 0} {
+        fail "negative $check slack at $corner"
+      }
+    }
+  }
+}
 if {[lsort $::env(CORNERS)] ne {BC WC}} {
   fail "corners $::env(CORNERS) are not the slow and fast corners"
 }

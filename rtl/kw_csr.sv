@@ -423,15 +423,20 @@ module kw_csr
   end
 
   // Live-table writes
+  logic                      act_write_valid_q;
+  logic [InstIndexWidth-1:0] act_write_index_q;
+  logic [    ScoreWidth-1:0] act_write_buy_q;
+  logic [    ScoreWidth-1:0] act_write_sell_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staging_key <= '0;
       staging_buy <= '0;
-      commit_o    <= '0;
-      act_write_o <= '0;
+      commit_o          <= '0;
+      act_write_valid_q <= 1'b0;
     end else begin
       commit_o.valid    <= 1'b0;
-      act_write_o.valid <= 1'b0;
+      act_write_valid_q <= 1'b0;
 
       if (request_write && hit_cam) begin
         unique case (cam_word)
@@ -451,16 +456,29 @@ module kw_csr
 
       if (request_write && hit_act) begin
         if (act_word_sell) begin
-          act_write_o.valid <= 1'b1;
-          act_write_o.index <= act_index;
-          act_write_o.buy   <= staging_buy;
-          act_write_o.sell  <= request.data[ScoreWidth-1:0];
+          act_write_valid_q <= 1'b1;
         end else begin
           staging_buy <= request.data[ScoreWidth-1:0];
         end
       end
     end
   end
+
+  // Reset only the valid bit of the INST_ACT write. The RAMs keep their entries across a reset,
+  // and a reset that cleared the index and data could let a tile capture them half cleared and
+  // write another entry.
+  always_ff @(posedge clk) begin
+    if (request_write && hit_act && act_word_sell) begin
+      act_write_index_q <= act_index;
+      act_write_buy_q   <= staging_buy;
+      act_write_sell_q  <= request.data[ScoreWidth-1:0];
+    end
+  end
+
+  assign act_write_o.valid = act_write_valid_q;
+  assign act_write_o.index = act_write_index_q;
+  assign act_write_o.buy   = act_write_buy_q;
+  assign act_write_o.sell  = act_write_sell_q;
 
   // Commit copies for the CAM entry groups, written with commit_o
   (* keep *)

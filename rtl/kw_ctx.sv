@@ -134,16 +134,21 @@ module kw_ctx
       && reg_i.data[0];
 
   // Register access and shadow window
+  logic                      shadow_valid_q;
+  logic                      shadow_copy_q;
+  logic [ImageAddrWidth-1:0] shadow_address_q;
+  logic [              31:0] shadow_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_o             <= '0;
-      shadow_o          <= '0;
+      shadow_valid_q    <= 1'b0;
       crc_expect        <= '0;
       shadow_read_stage <= '0;
       shadow_read_lane  <= '0;
     end else begin
       reg_o.valid       <= 1'b0;
-      shadow_o.valid    <= 1'b0;
+      shadow_valid_q    <= 1'b0;
       shadow_read_stage <= {shadow_read_stage[ReadbackLatency-1:0], 1'b0};
 
       if (reg_i.valid && hit_shadow) begin
@@ -152,10 +157,7 @@ module kw_ctx
           reg_o.error <= 1'b1;
           reg_o.data  <= '0;
         end else if (reg_i.write) begin
-          shadow_o.valid   <= 1'b1;
-          shadow_o.copy    <= !active;
-          shadow_o.address <= shadow_word;
-          shadow_o.data    <= reg_i.data;
+          shadow_valid_q   <= 1'b1;
           reg_o.valid      <= 1'b1;
           reg_o.error      <= 1'b0;
           reg_o.data       <= '0;
@@ -205,6 +207,22 @@ module kw_ctx
       end
     end
   end
+
+  // Reset only the valid bit of the shadow write. Both image copies are kept across a reset, and
+  // a reset that cleared the copy, address and data could let a unit store a half cleared write
+  // into another word.
+  always_ff @(posedge clk) begin
+    if (reg_i.valid && hit_shadow && idle && reg_i.write) begin
+      shadow_copy_q    <= !active;
+      shadow_address_q <= shadow_word;
+      shadow_data_q    <= reg_i.data;
+    end
+  end
+
+  assign shadow_o.valid   = shadow_valid_q;
+  assign shadow_o.copy    = shadow_copy_q;
+  assign shadow_o.address = shadow_address_q;
+  assign shadow_o.data    = shadow_data_q;
 
   // Readback requests for the scan and for shadow reads
   always_ff @(posedge clk or negedge rst_n) begin

@@ -509,8 +509,8 @@ in the same way as a ``RESYNC`` write of 0xFFFF (see `Windows and verdicts`_).
 
 A frame keeps the global configuration (filters, framing, type offset and sequence field) that its
 line sampled at its first beat, even when it enters the merged stream later. The ``RX_*`` counters
-count the frames of both lines that are taken, so a datagram that arrives on both lines is counted
-twice there.
+count every frame of a line that is enabled in its sample, whatever the merge does with it, so a
+datagram that arrives on both lines is counted twice there.
 
 Sequence numbers and channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -866,15 +866,17 @@ below, in address order. Bits not listed read as 0 and ignore writes, and words 
      - ``VALID`` [31], ``FEATURE`` [28:24], ``RANK`` [20:16], ``THRESHOLD`` [15:0]
    * - 0x0800 + 64t + n
      - ``NODE[t][n]``
-     - ``DEFAULT_RIGHT`` [16], ``RANK`` [12:8], ``FEATURE`` [4:0]; n = 63 is reserved
+     - ``DEFAULT_RIGHT`` [16], ``RANK`` [12:8], ``FEATURE`` [4:0]; n = 63 is reserved,
+       reads as 0 and ignores writes
    * - 0x1000 + 64t + l
      - ``LEAF[t][l]``
      - signed leaf [15:0]
 
 The image is words 0 to 6143 (0x17FF). In a build with fewer trees or comparators the missing
-entries read as 0 and ignore writes, and the image keeps its size. In firmware notation the
-threshold of rank k of feature f, ``THR[f][k]``, is ``POOL[b + k]``, where b is the first entry of
-the feature's run.
+entries read as 0 and ignore writes, and the image keeps its size. In a build with fewer types,
+descriptors, features or state words, the words of the missing entries are not specified. In
+firmware notation the threshold of rank k of feature f, ``THR[f][k]``, is ``POOL[b + k]``, where b
+is the first entry of the feature's run.
 
 Loading and swapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -893,13 +895,12 @@ Loading and swapping
    will get. That message, and every later one, uses the new context. Every earlier message keeps
    the context it was accepted with.
 7. When no message of the old context remains in flight, ``STATE`` returns to ``IDLE``, ``SWAPPED``
-   is set and the ``SWAPPED`` interrupt is raised. On an idle line this happens a few cycles after
-   the flip. The old copy is now the shadow.
+   is set and the ``SWAPPED`` interrupt is raised. The old copy is now the shadow.
 
 A message is in flight from its acceptance until its outcome has been resolved and its state
 update written or discarded, which happens no earlier than the last beat of its frame. ``SWAPPED``
-is set no later than 16 cycles after the last beat of the last frame that holds a message of the
-old context.
+is set no later than 16 cycles after the later of the flip and the last beat of the last frame that
+holds a message of the old context.
 
 To roll back, write ``CTX_CRC_EXPECT`` with the old image's CRC and ``CTX_ARM`` with 1 without
 writing the shadow. The old copy is scanned and swapped in the same way.
@@ -955,8 +956,9 @@ the written ``VALID`` bit into entry i at once, so a lookup never sees half a ke
 ``CLEAR_STATE`` set, the commit also clears the instrument's state words to zero. Reading
 ``KEY_LO``, ``KEY_HI`` and ``CTRL`` returns the entry's committed key and valid bit.
 
-A write of ``INST_ACT[i].BUY`` goes to a staging register, and a write of ``INST_ACT[i].SELL`` writes
-both thresholds of entry i at once.
+A write of ``INST_ACT[i].BUY`` goes to one staging register shared by all entries, and a write of
+``INST_ACT[i].SELL`` writes both thresholds of entry i at once. Reading ``BUY`` and ``SELL`` returns
+the entry's thresholds.
 
 Timing of live writes. Let a write's data be transferred at edge w and its response at edge b, and
 let the message's key field end in the beat transferred at edge k and its frame's last beat be
@@ -972,7 +974,8 @@ Register map
 
 All registers are 32 bits wide at 4-byte aligned byte addresses. Address bits 1:0 are ignored. A
 write needs ``wstrb`` = 0xF. The table lists every implemented address, and an access to any other
-address gets SLVERR. A read of ``CTX_ARM`` or ``RESYNC`` returns 0. `Responses`_ lists every SLVERR case.
+address gets SLVERR. Bits that a register's row does not list read as 0 and ignore writes. A read
+of ``CTX_ARM`` or ``RESYNC`` returns 0. `Responses`_ lists every SLVERR case.
 
 .. list-table::
    :header-rows: 1
@@ -1156,7 +1159,8 @@ a consistent 64-bit value.
      - datagrams rejected by the filter
    * - 3
      - ``RX_TRUNCATED``
-     - processed datagrams whose frame ended before the UDP length
+     - datagrams that pass the filter and whose frame ended before the UDP length, on either line
+       whatever their verdict
    * - 4
      - ``RX_FCS_ERRORS``
      - frames whose last beat had the FCS-error flag

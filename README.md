@@ -87,7 +87,7 @@ one value of it. Only `KW_CFG` ships.
 | `KW_CFG_PNR_STATE` | 8 trees, 256 comparators, 2 state words | `make pnr` of `kw_state`, which passes 40,000 cells at `KW_CFG_PNR` |
 | `KW_CFG_PNR_ARBITER` | 8 trees, 256 comparators, 4 filter entries | `make pnr` of `kw_arbiter`, which has 72,570 cells at `KW_CFG_PNR` (each channel window takes about 3,200) |
 | `KW_CFG_SMALL` | 2 trees, 64 comparators | `make coverage`, `make coverage-ci`, `make mutants`, `make gls` |
-| `KW_CFG_FORMAL` | 2 trees of depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one filter entry, a log FIFO of 2 | `make formal` (the proof `arbiter_queue` takes line buffers of 128 beats, so that two frames can wait in one line) |
+| `KW_CFG_FORMAL` | 2 trees of depth 2, 4 features, 16 comparators, 4 thresholds per feature, 4 instruments, 2 state words, 2 types of 4 descriptors, one filter entry, a log FIFO of 2, sequence windows of 8, line buffers of 32 beats and 2 frame places, dual-line frames limited to 32 beats | `make formal` (the proof `arbiter_queue` takes line buffers of 128 beats, so that two frames can wait in one line) |
 
 ## Release status
 

@@ -186,6 +186,54 @@ order free and the stimulus reached it (the start of a play and an errored last 
 apart, a buffer release and a first beat, a beat captured at its own frame's release edge);
 ``ab_fcs_twin`` reaches the first of these.
 
+Line arbiter unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/arbiter/tb_arbiter.sv`` drives ``kw_arbiter`` alone with the beats of both lines as
+``kw_ingress`` presents them, and predicts each case with the merge model. After every edge it
+compares the merged beat with its frame status, ``ingress_taken`` and every per-line counter and
+``LOST`` with the model. ``LINE_STATUS``, the windows and ``LONGEST_WAIT`` are compared at the end
+of a case. The 33 directed cases place frames at the edges where the merge rules change an outcome
+(``tb_arbiter_cases.svh``), and random seeds 1 to 20 draw skew, loss, errors and channels.
+``+seed_first=n +seed_count=m`` runs other seeds, and ``+case=text`` runs the cases whose name
+contains the text. A case stops at its first mismatch.
+
+A directed case that reaches a rule where the merge model lags the specification carries a mark.
+The mark gives the reason and lists each mismatch that the lag causes by field, by its span of
+edges counted from the case's reset, and by the value that the unit shows and the value of the
+model. A listed mismatch does not stop the case, so the rest of the case is still compared. For
+the merged beat, the mark lists the edges at which the model plays a frame that the unit drops.
+These beats are taken out of the expected stream before the case runs, so the unit must show no
+beat there and the tags of later frames are still checked. The newest number of a window is listed
+relative to the first number of the case. A marked case prints ``KNOWN`` and does not fail the
+testbench only when it shows every listed mismatch at every edge of its span and no other
+mismatch. Any other mismatch fails it, and so does a listed mismatch that is not seen, which is
+reported as a stale mark. Correct or remove the mark when the model changes. The two marked cases
+whose edges follow a sequence beat place it with a fixed payload start and a fixed sequence field.
+
+.. list-table:: Marked cases of the arbiter unit testbench
+   :header-rows: 1
+
+   * - Case
+     - Lag of the merge model
+     - Listed mismatches (unit for model)
+   * - holder of a disabled line preempted
+     - keeps the preempted frame of the disabled line B waiting and plays it
+     - merged beats at edges 25 to 44, ``LINE_ACCEPTED`` and ``LINE_DELAYED`` of B 0 for 1 from
+       edge 29, and at the end the newest number of channel 0 (+0 for +5) and ``LONGEST_WAIT``
+       (0 for 15)
+   * - line disabled at the drop of a received copy
+     - drops the waiting copy of the disabled line B ahead of rule 8
+     - ``LINE_DUPLICATE`` of B 1 for 0 from edge 21
+   * - first beat of a line at edge v - 1 of its disable
+     - samples the enables at edge v, where the unit samples them at v - 1
+     - merged beats at edges 10 to 21, ``LINE_ACCEPTED`` of B 0 for 1 from edge 14,
+       ``ingress_taken`` of B 0 for 1 at edge 23, and at the end channel 0 unseeded and the lead
+       on A
+   * - rejected frames past 96 beats
+     - counts in ``LINE_OVERFLOW`` a frame known at its sequence beat to have no channel
+     - ``LINE_OVERFLOW`` of A 0 for 1 from edge 107, and of B from edge 109
+
 Running
 -------
 

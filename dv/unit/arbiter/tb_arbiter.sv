@@ -95,6 +95,20 @@ module tb_arbiter;
   localparam int CaseNoChannelPlay = 30;
   localparam int CaseDisableLong = 31;
 
+  // A mismatch that a marked case expects at every edge from first to last after its reset, where
+  // the unit shows seen and the model expected. CaseEnd stands for the last edge of the case.
+  localparam longint CaseEnd = -1;
+
+  class tb_mark;
+    string           case_name;
+    string           field;
+    longint          first;
+    longint          last;
+    longint          seen;
+    longint          expected;
+    bit              hit             [longint];
+  endclass
+
   // One entry of the run list
   typedef struct {
     string       name;
@@ -171,6 +185,8 @@ module tb_arbiter;
   int unsigned          failures;
   int unsigned          known_failures;
   int unsigned          cases;
+  tb_mark               marks            [$];
+  tb_mark               case_marks       [$];
 
   // Driver state per line
   int unsigned          cursor           [2];
@@ -214,7 +230,50 @@ module tb_arbiter;
              edge_count - stim.reset_edge, what);
   endfunction
 
-  // Expected merged beats by edge, with the merged tag of each
+  // Edge of a mark after the case's reset
+  function automatic longint mark_edge(longint at);
+    return at == CaseEnd ? stim.case_end - stim.reset_edge : at;
+  endfunction
+
+  // Whether a mark of the case expects this mismatch at edge at after the reset
+  function automatic bit marked(string field, longint at, longint seen, longint expected);
+    foreach (case_marks[i]) begin
+      tb_mark mark;
+
+      mark = case_marks[i];
+      if (mark.field == field && at >= mark_edge(mark.first) && at <= mark_edge(mark.last) &&
+          mark.seen == seen && mark.expected == expected) begin
+        mark.hit[at] = 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Record a mismatch of a field that a mark can name, and go on when the case's mark expects it
+  function automatic void differ(string field, longint seen, longint expected, string what);
+    if (!marked(field, edge_count - stim.reset_edge, seen, expected)) fail(what);
+  endfunction
+
+  // Fail a marked case whose mark names a mismatch that did not occur at every edge of its span
+  function automatic void check_marks();
+    foreach (case_marks[i]) begin
+      tb_mark mark;
+
+      mark = case_marks[i];
+      for (longint at = mark_edge(mark.first); at <= mark_edge(mark.last); at++) begin
+        if (mark.hit.exists(at)) continue;
+        case_failed = 1;
+        failures++;
+        $display("[tb_arbiter] FAIL %s: stale mark, %s %0d where the model has %0d is not seen at edge %0d after reset",
+                 case_name, mark.field, mark.seen, mark.expected, at);
+        break;
+      end
+    end
+  endfunction
+
+  // Expected merged beats by edge, with the merged tag of each. A beat that a mark names as absent
+  // from the unit's stream is left out, so the tags of later beats count only the frames shown.
   function automatic void expect_beats();
     bit [3:0] tag;
     bit [3:0] pass_tag;
@@ -228,6 +287,7 @@ module tb_arbiter;
 
       beat = stim.model.beats[i];
       if (expected.exists(beat.at)) $fatal(1, "the model put two beats at edge %0d", beat.at);
+      if (marked("merged beat", beat.at - stim.reset_edge, 0, 1)) continue;
       expected[beat.at] = beat;
       if (beat.first) begin
         expected_tag[beat.at] = tag;
@@ -366,6 +426,11 @@ module tb_arbiter;
     accepted_good[channel][number] = 1;
   endfunction
 
+  // Field name of a counter in a mark
+  function automatic string counter_field(int l, int k);
+    return $sformatf("line %s %s", l != 0 ? "B" : "A", kw_merge_counter_e'(k));
+  endfunction
+
   // Compare every counter with the model after edge at. The unit reports a verdict and the drop
   // of a waiting copy already received at the copy's verdict edge, an overflow and a cut at the
   // edge after the beat that causes it, and lost numbers three edges after the verdict edge. The
@@ -379,15 +444,17 @@ module tb_arbiter;
         if (k == MERGE_DUPLICATES) due += stim.received_at(at, l, 0);
         if (k == MERGE_STALES) due += stim.received_at(at, l, 1);
         if (seen_counters[l][k] != due) begin
-          fail($sformatf("line %s counter %s is %0d after this edge, expected %0d",
-                         l != 0 ? "B" : "A", kw_merge_counter_e'(k), seen_counters[l][k], due));
+          differ(counter_field(l, k), seen_counters[l][k], due,
+                 $sformatf("line %s counter %s is %0d after this edge, expected %0d",
+                           l != 0 ? "B" : "A", kw_merge_counter_e'(k), seen_counters[l][k], due));
         end
       end
     end
     for (int c = 0; c < int'(Channels); c++) begin
       if (seen_lost[c] != stim.lost_after(at - 4, c)) begin
-        fail($sformatf("LOST of channel %0d is %0d after this edge, expected %0d", c, seen_lost[c],
-                       stim.lost_after(at - 4, c)));
+        differ($sformatf("LOST of channel %0d", c), seen_lost[c], stim.lost_after(at - 4, c),
+               $sformatf("LOST of channel %0d is %0d after this edge, expected %0d", c,
+                         seen_lost[c], stim.lost_after(at - 4, c)));
       end
     end
   endfunction
@@ -566,8 +633,10 @@ module tb_arbiter;
         end
       end
       if (status.ingress_taken[l] !== taken) begin
-        fail($sformatf("ingress_taken of line %s is %b, expected %b", l != 0 ? "B" : "A",
-                       status.ingress_taken[l], taken));
+        differ($sformatf("ingress_taken of line %s", l != 0 ? "B" : "A"),
+               longint'(status.ingress_taken[l]), longint'(taken),
+               $sformatf("ingress_taken of line %s is %b, expected %b", l != 0 ? "B" : "A",
+                         status.ingress_taken[l], taken));
       end
     end
   endfunction
@@ -619,35 +688,45 @@ module tb_arbiter;
   // Compare the totals and the status at the end of a case
   function automatic void check_totals();
     int unsigned accepted;
+    string window;
 
     for (int l = 0; l < 2; l++) begin
       for (int k = 0; k < MERGE_COUNTERS; k++) begin
         if (seen_counters[l][k] != stim.model.counters[l][k]) begin
-          fail($sformatf("line %s counter %s: %0d, expected %0d", l != 0 ? "B" : "A",
-                         kw_merge_counter_e'(k), seen_counters[l][k], stim.model.counters[l][k]));
+          differ(counter_field(l, k), seen_counters[l][k], stim.model.counters[l][k],
+                 $sformatf("line %s counter %s: %0d, expected %0d", l != 0 ? "B" : "A",
+                           kw_merge_counter_e'(k), seen_counters[l][k], stim.model.counters[l][k]));
         end
         total_counters[l][k] += stim.model.counters[l][k];
       end
     end
     for (int c = 0; c < int'(Channels); c++) begin
       if (seen_lost[c] != stim.model.lost[c]) begin
-        fail($sformatf("LOST of channel %0d: %0d, expected %0d", c, seen_lost[c],
-                       stim.model.lost[c]));
+        differ($sformatf("LOST of channel %0d", c), seen_lost[c], stim.model.lost[c],
+               $sformatf("LOST of channel %0d: %0d, expected %0d", c, seen_lost[c],
+                         stim.model.lost[c]));
       end
       total_lost += stim.model.lost[c];
-      if (status.seeded[c] !== stim.model.seeded[c] ||
-          stim.model.seeded[c] && status.newest[c] !== stim.model.newest[c]) begin
-        fail($sformatf("window of channel %0d: seeded %b newest %0d, expected %b %0d", c,
-                       status.seeded[c], status.newest[c], stim.model.seeded[c],
-                       stim.model.newest[c]));
+      // A mark gives the newest number of a window relative to the first number of the case
+      window = $sformatf("window of channel %0d: seeded %b newest %0d, expected %b %0d", c,
+                         status.seeded[c], status.newest[c], stim.model.seeded[c],
+                         stim.model.newest[c]);
+      if (status.seeded[c] !== stim.model.seeded[c]) begin
+        differ($sformatf("seeded of channel %0d", c), longint'(status.seeded[c]),
+               longint'(stim.model.seeded[c]), window);
+      end else if (stim.model.seeded[c] && status.newest[c] !== stim.model.newest[c]) begin
+        differ($sformatf("newest of channel %0d", c), longint'(status.newest[c] - stim.first_number),
+               longint'(stim.model.newest[c] - stim.first_number), window);
       end
     end
     if (status.lead !== stim.model.lead) begin
-      fail($sformatf("lead %s, expected %s", status.lead ? "B" : "A", stim.model.lead ? "B" : "A"));
+      differ("lead", longint'(status.lead), longint'(stim.model.lead),
+             $sformatf("lead %s, expected %s", status.lead ? "B" : "A", stim.model.lead ? "B" : "A"));
     end
     if (status.longest_wait !== 32'(stim.model.longest_wait)) begin
-      fail($sformatf("longest wait %0d, expected %0d", status.longest_wait,
-                     stim.model.longest_wait));
+      differ("longest wait", longint'(status.longest_wait), stim.model.longest_wait,
+             $sformatf("longest wait %0d, expected %0d", status.longest_wait,
+                       stim.model.longest_wait));
     end
     for (int l = 0; l < 2; l++) begin
       if (status.down[l] !== stim.model.down[l]) begin
@@ -691,12 +770,17 @@ module tb_arbiter;
     case_name = entry.name;
     case_failed = 0;
     cases++;
+    case_marks.delete();
+    foreach (marks[i]) if (marks[i].case_name == entry.name) case_marks.push_back(marks[i]);
+    if ((entry.known != "") != (case_marks.size() != 0)) begin
+      $fatal(1, "case %s needs both a known-issue reason and the mismatches it expects", case_name);
+    end
     if (entry.seed != 0) begin
       void'($urandom(entry.seed));
       $display("[tb_arbiter] seed %0d", entry.seed);
     end
     stim.random_framing();
-    stim.random_sequence_field();
+    stim.random_sequence_field(entry.which);
     apply_reset(entry);
     if (!stim.prepare(entry.which, entry.cut, problem)) begin
       fail($sformatf("every draw of the stimulus meets a free order, the last %s", problem));
@@ -722,13 +806,11 @@ module tb_arbiter;
       check_totals();
     end
 
-    // Report a case listed as a known issue apart from the failures
-    if (entry.known != "" && case_failed) begin
-      failures--;
+    // A marked case that showed exactly the mismatches of its mark is a known issue
+    if (!case_failed) check_marks();
+    if (entry.known != "" && !case_failed) begin
       known_failures++;
       $display("[tb_arbiter] KNOWN %s: %s", case_name, entry.known);
-    end else if (entry.known != "") begin
-      $display("[tb_arbiter] known issue now passing: %s", case_name);
     end
   endtask
 
@@ -736,6 +818,21 @@ module tb_arbiter;
                                     int which, bit cut = 0, int unsigned seed = 0,
                                     string known = "");
     entries.push_back('{name, enable, idle_limit, which, cut, seed, known});
+  endfunction
+
+  // A mismatch that the case of that name expects
+  function automatic void add_mark(string name, string field, longint first, longint last,
+                                   longint seen, longint expected);
+    tb_mark mark;
+
+    mark = new();
+    mark.case_name = name;
+    mark.field = field;
+    mark.first = first;
+    mark.last = last;
+    mark.seen = seen;
+    mark.expected = expected;
+    marks.push_back(mark);
   endfunction
 
   // Whether a case name contains a text, for +case=
@@ -789,21 +886,33 @@ module tb_arbiter;
     add_entry("first cycle after a reset in mid-traffic", 2'b11, 0, CaseFirstCycle);
     add_entry("first beat right after a written last beat", 2'b11, 0, CaseRoomEdge);
     add_entry("played twin preempted at its errored last beat", 2'b11, 0, CaseErroredTwin);
-    add_entry("97th beat at its play, the other line waiting", 2'b11, 0, CaseLimitPlayWaiting, 0, 0,
-              "the merge model plays the other line's frame at the edge of the first candidate's 97th beat");
+    add_entry("97th beat at its play, the other line waiting", 2'b11, 0, CaseLimitPlayWaiting);
     add_entry("97th beat at its play, a first beat at the other port", 2'b11, 0, CaseLimitPlayPort);
     add_entry("holder known to have no channel preempted", 2'b11, 0, CaseCutUnnumbered);
     add_entry("line disabled with a play due at v - 1", 2'b11, 0, CaseDisablePlayBefore);
     add_entry("line disabled with a play due at v", 2'b11, 0, CaseDisablePlayAt);
     add_entry("holder of a disabled line preempted", 2'b11, 0, CaseDisableHolder, 0, 0,
               "the merge model keeps a frame of a disabled line waiting after it is preempted, and plays it");
+    add_mark("holder of a disabled line preempted", "merged beat", 25, 44, 0, 1);
+    add_mark("holder of a disabled line preempted", "line B MERGE_ACCEPTED", 29, CaseEnd, 0, 1);
+    add_mark("holder of a disabled line preempted", "line B MERGE_DELAYED", 29, CaseEnd, 0, 1);
+    add_mark("holder of a disabled line preempted", "newest of channel 0", CaseEnd, CaseEnd, 0, 5);
+    add_mark("holder of a disabled line preempted", "longest wait", CaseEnd, CaseEnd, 0, 15);
     add_entry("line disabled in a waiting frame of 100 beats", 2'b11, 0, CaseDisableLong);
     add_entry("line disabled at the drop of a received copy", 2'b11, 0, CaseDisableReceived, 0, 0,
               "the merge model drops the waiting frames of a disabled line ahead of rule 8");
+    add_mark("line disabled at the drop of a received copy", "line B MERGE_DUPLICATES", 21, CaseEnd, 1, 0);
     add_entry("first beat of a line at edge v - 1 of its disable", 2'b11, 0, CaseDisableFirstBeat,
               0, 0, "the merge model samples the enables at edge v, where the unit samples them at v - 1");
+    add_mark("first beat of a line at edge v - 1 of its disable", "merged beat", 10, 21, 0, 1);
+    add_mark("first beat of a line at edge v - 1 of its disable", "line B MERGE_ACCEPTED", 14, CaseEnd, 0, 1);
+    add_mark("first beat of a line at edge v - 1 of its disable", "ingress_taken of line B", 23, 23, 0, 1);
+    add_mark("first beat of a line at edge v - 1 of its disable", "seeded of channel 0", CaseEnd, CaseEnd, 0, 1);
+    add_mark("first beat of a line at edge v - 1 of its disable", "lead", CaseEnd, CaseEnd, 0, 1);
     add_entry("rejected frames past 96 beats", 2'b11, 0, CaseOverlongRejected, 0, 0,
               "the merge model counts in LINE_OVERFLOW a frame known at its sequence beat to have no channel");
+    add_mark("rejected frames past 96 beats", "line A MERGE_OVERFLOWS", 107, CaseEnd, 0, 1);
+    add_mark("rejected frames past 96 beats", "line B MERGE_OVERFLOWS", 109, CaseEnd, 0, 1);
     add_entry("frames without a payload past 96 beats", 2'b11, 0, CaseOverlongUnnumbered);
     add_entry("plays around the no-channel edge", 2'b11, 0, CaseNoChannelPlay);
 
@@ -826,7 +935,7 @@ module tb_arbiter;
     end
     $display("[tb_arbiter] lost %0d, longest wait %0d, stimulus drawn again %0d times at %0d free orders",
              total_lost, total_longest, stim.redraws, stim.free_orders);
-    $display("[tb_arbiter] %0d known issues failed as listed", known_failures);
+    $display("[tb_arbiter] %0d marked cases showed exactly the mismatches of their marks", known_failures);
     if (failures != 0) $fatal(1, "%0d failures in %0d cases", failures, cases);
     $display("PASS");
     $finish;

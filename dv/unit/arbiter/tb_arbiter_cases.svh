@@ -11,6 +11,7 @@ class tb_case;
   bit                     sequence_wide;
   bit                     sequence_big_endian;
   longint                 reset_edge;
+  bit            [  31:0] first_number;
   longint                 case_end;
   int unsigned            missing_both;
   longint                 not_before;
@@ -66,11 +67,17 @@ class tb_case;
     case_gcfg.type_offset = 4'($urandom);
   endfunction
 
-  // Sequence field somewhere inside the datagram header
-  function void random_sequence_field();
+  // Sequence field somewhere inside the datagram header, or four little-endian bytes at its start
+  // where a case places sequence beats by payload start (a marked case names edges that follow them)
+  function void random_sequence_field(int which);
     sequence_wide = 1'($urandom_range(1));
     sequence_offset = 8'($urandom_range(int'(case_gcfg.header_length) - (sequence_wide ? 8 : 4)));
     sequence_big_endian = 1'($urandom_range(1));
+    if (which inside {CaseDisableHolder, CaseDisableFirstBeat}) begin
+      sequence_wide = 1'b0;
+      sequence_offset = '0;
+      sequence_big_endian = 1'b0;
+    end
   endfunction
 
   // Beat edges: gaps of one or two cycles, with the share of back-to-back beats given
@@ -87,9 +94,10 @@ class tb_case;
   endfunction
 
   // A datagram with random content, its number in the header. With past_sequence, the datagram
-  // ends that many beats after its sequence beat, whatever beats says.
+  // ends that many beats after its sequence beat, whatever beats says. A payload start of 0 draws
+  // one.
   function tb_datagram new_datagram(int channel, bit [31:0] number, int unsigned beats,
-                                    int unsigned past_sequence = 0);
+                                    int unsigned past_sequence = 0, int unsigned payload_start = 0);
     tb_datagram datagram;
     int unsigned field;
     int unsigned sequence_beat;
@@ -100,6 +108,7 @@ class tb_case;
     datagram.channel = channel;
     datagram.number = number;
     datagram.payload_start = payload_starts[$urandom_range(6)];
+    if (payload_start != 0) datagram.payload_start = payload_start;
     sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
                                                sequence_wide);
     if (beats <= sequence_beat) beats = sequence_beat + 1;
@@ -502,6 +511,7 @@ class tb_case;
     bit [31:0] number;
 
     number = random32();
+    first_number = number;
     case (which)
       // Identical lines, same edges; A leads from reset
       CaseZeroSkewA: begin
@@ -857,7 +867,7 @@ class tb_case;
         longint edges[$];
         tb_datagram datagram;
 
-        datagram = new_datagram(0, number + 5, 20);
+        datagram = new_datagram(0, number + 5, 20, 0, 42);
         line_edges(reset_edge + 10, datagram.beats, 100, edges);
         void'(add_copy(1, datagram, edges, 0));
         add_setting(reset_edge + 11, SettingEnable, 2'b01);
@@ -903,7 +913,7 @@ class tb_case;
         tb_datagram datagram;
 
         add_setting(reset_edge + 10, SettingEnable, 2'b01);
-        datagram = new_datagram(0, number, 12);
+        datagram = new_datagram(0, number, 12, 0, 42);
         line_edges(reset_edge + 10, datagram.beats, 100, edges);
         void'(add_copy(1, datagram, edges, 0));
         place_single(0, new_datagram(0, number + 1, 12), 0, 16, 20);

@@ -193,7 +193,7 @@ Line arbiter unit testbench
 ``kw_ingress`` presents them, and predicts each case with the merge model. After every edge it
 compares the merged beat with its frame status, ``ingress_taken`` and every per-line counter and
 ``LOST`` with the model. ``LINE_STATUS``, the windows and ``LONGEST_WAIT`` are compared at the end
-of a case. The 33 directed cases place frames at the edges where the merge rules change an outcome
+of a case. The 34 directed cases place frames at the edges where the merge rules change an outcome
 (``tb_arbiter_cases.svh``), and random seeds 1 to 20 draw skew, loss, errors and channels.
 ``+seed_first=n +seed_count=m`` runs other seeds, and ``+case=text`` runs the cases whose name
 contains the text. A case stops at its first mismatch.
@@ -233,6 +233,13 @@ whose edges follow a sequence beat place it with a fixed payload start and a fix
    * - rejected frames past 96 beats
      - counts in ``LINE_OVERFLOW`` a frame known at its sequence beat to have no channel
      - ``LINE_OVERFLOW`` of A 0 for 1 from edge 107, and of B from edge 109
+
+The case ``play of a late sequence beat against the leading line at line rate`` sends 60
+datagrams. Line A sends a 4-beat frame every 10 cycles and loses datagrams w and w + 4, and line B
+sends every datagram 60 cycles after line A's slot. B's copy of w has 6 beats and its sequence
+beat at beat 5. The case requires that this copy is cut at least once and accepted in the end. It
+prints how often the copy's play started and was cut, its wait, whether B's copy of w + 4 was
+accepted, and ``LINE_OVERFLOW`` of B.
 
 Running
 -------

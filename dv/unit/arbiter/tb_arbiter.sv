@@ -94,6 +94,9 @@ module tb_arbiter;
   localparam int CaseOverlongUnnumbered = 29;
   localparam int CaseNoChannelPlay = 30;
   localparam int CaseDisableLong = 31;
+  localparam int CaseStarvedPlay = 32;
+  localparam int StarvedDatagrams = 60;
+  localparam int StarvedIndex = 5;
 
   // A mismatch that a marked case expects at every edge from first to last after its reset, where
   // the unit shows seen and the model expected. CaseEnd stands for the last edge of the case.
@@ -915,6 +918,8 @@ module tb_arbiter;
     add_mark("rejected frames past 96 beats", "line B MERGE_OVERFLOWS", 109, CaseEnd, 0, 1);
     add_entry("frames without a payload past 96 beats", 2'b11, 0, CaseOverlongUnnumbered);
     add_entry("plays around the no-channel edge", 2'b11, 0, CaseNoChannelPlay);
+    add_entry("play of a late sequence beat against the leading line at line rate", 2'b11, 0,
+              CaseStarvedPlay);
 
     // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
     if ($test$plusargs("random_only")) entries.delete();

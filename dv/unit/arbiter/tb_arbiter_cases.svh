@@ -73,7 +73,7 @@ class tb_case;
     sequence_wide = 1'($urandom_range(1));
     sequence_offset = 8'($urandom_range(int'(case_gcfg.header_length) - (sequence_wide ? 8 : 4)));
     sequence_big_endian = 1'($urandom_range(1));
-    if (which inside {CaseDisableHolder, CaseDisableFirstBeat}) begin
+    if (which inside {CaseStarvedPlay, CaseDisableHolder, CaseDisableFirstBeat}) begin
       sequence_wide = 1'b0;
       sequence_offset = '0;
       sequence_big_endian = 1'b0;
@@ -987,6 +987,28 @@ class tb_case;
         end
       end
 
+      // Line A leads with 4-beat frames (sequence beat 3) every 10 cycles and loses datagrams w and
+      // w + 4, and line B sends every datagram 60 cycles after A's slot. B's copy of w has its
+      // sequence beat at beat 5, so A's next first beat meets each play of it before its verdict.
+      CaseStarvedPlay: begin
+        longint slot;
+
+        slot = reset_edge + 10;
+        for (int i = 0; i < StarvedDatagrams; i++) begin
+          longint edges[$];
+          tb_datagram datagram;
+          bit starved;
+
+          starved = i == StarvedIndex;
+          datagram = new_datagram(0, number + 32'(i), starved ? 6 : 4, 0, starved ? 66 : 42);
+          line_edges(slot, datagram.beats, 100, edges);
+          if (!starved && i != StarvedIndex + 4) void'(add_copy(0, datagram, edges, 0));
+          foreach (edges[k]) edges[k] += 60;
+          void'(add_copy(1, datagram, edges, 0));
+          slot += starved ? 13 : 10;
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -1130,6 +1152,21 @@ class tb_case;
       CaseDisableReceived: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
       CaseOverlongRejected: reached = a[MERGE_ACCEPTED] == 1 || b[MERGE_ACCEPTED] == 1;
       CaseOverlongUnnumbered: reached = a[MERGE_OVERFLOWS] == 1 && b[MERGE_OVERFLOWS] == 1;
+      CaseStarvedPlay: begin
+        kw_merge_frame starved;
+        kw_merge_frame fifth;
+
+        // Report how B's copy of w and of w + 4 fared
+        foreach (model.frames[i]) begin
+          if (model.frames[i].line != 1) continue;
+          if (model.frames[i].number == first_number + StarvedIndex) starved = model.frames[i];
+          if (model.frames[i].number == first_number + StarvedIndex + 4) fifth = model.frames[i];
+        end
+        $display("[tb_arbiter] %s: B's copy of w started %0d times, cut %0d times, accepted %b, wait %0d; B's copy of w + 4 accepted %b; LINE_OVERFLOW_B %0d",
+                 name, starved.passes, starved.cuts, starved.accepted(), starved.wait_of(0),
+                 fifth.accepted(), b[MERGE_OVERFLOWS]);
+        reached = starved.cuts > 0 && starved.accepted();
+      end
       CaseNoChannelPlay: begin
         int unsigned entered[$];
 

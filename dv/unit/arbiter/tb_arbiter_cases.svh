@@ -11,6 +11,7 @@ class tb_case;
   bit                     sequence_wide;
   bit                     sequence_big_endian;
   longint                 reset_edge;
+  bit            [  31:0] first_number;
   longint                 case_end;
   int unsigned            missing_both;
   longint                 not_before;
@@ -66,11 +67,17 @@ class tb_case;
     case_gcfg.type_offset = 4'($urandom);
   endfunction
 
-  // Sequence field somewhere inside the datagram header
-  function void random_sequence_field();
+  // Sequence field somewhere inside the datagram header, or four little-endian bytes at its start
+  // where a case places sequence beats by payload start (a marked case names edges that follow them)
+  function void random_sequence_field(int which);
     sequence_wide = 1'($urandom_range(1));
     sequence_offset = 8'($urandom_range(int'(case_gcfg.header_length) - (sequence_wide ? 8 : 4)));
     sequence_big_endian = 1'($urandom_range(1));
+    if (which inside {CaseStarvedPlay, CaseDisableHolder, CaseDisableFirstBeat}) begin
+      sequence_wide = 1'b0;
+      sequence_offset = '0;
+      sequence_big_endian = 1'b0;
+    end
   endfunction
 
   // Beat edges: gaps of one or two cycles, with the share of back-to-back beats given
@@ -87,9 +94,10 @@ class tb_case;
   endfunction
 
   // A datagram with random content, its number in the header. With past_sequence, the datagram
-  // ends that many beats after its sequence beat, whatever beats says.
+  // ends that many beats after its sequence beat, whatever beats says. A payload start of 0 draws
+  // one.
   function tb_datagram new_datagram(int channel, bit [31:0] number, int unsigned beats,
-                                    int unsigned past_sequence = 0);
+                                    int unsigned past_sequence = 0, int unsigned payload_start = 0);
     tb_datagram datagram;
     int unsigned field;
     int unsigned sequence_beat;
@@ -100,6 +108,7 @@ class tb_case;
     datagram.channel = channel;
     datagram.number = number;
     datagram.payload_start = payload_starts[$urandom_range(6)];
+    if (payload_start != 0) datagram.payload_start = payload_start;
     sequence_beat = kw_merge::sequence_beat_of(datagram.payload_start, 32'(sequence_offset),
                                                sequence_wide);
     if (beats <= sequence_beat) beats = sequence_beat + 1;
@@ -502,6 +511,7 @@ class tb_case;
     bit [31:0] number;
 
     number = random32();
+    first_number = number;
     case (which)
       // Identical lines, same edges; A leads from reset
       CaseZeroSkewA: begin
@@ -857,7 +867,7 @@ class tb_case;
         longint edges[$];
         tb_datagram datagram;
 
-        datagram = new_datagram(0, number + 5, 20);
+        datagram = new_datagram(0, number + 5, 20, 0, 42);
         line_edges(reset_edge + 10, datagram.beats, 100, edges);
         void'(add_copy(1, datagram, edges, 0));
         add_setting(reset_edge + 11, SettingEnable, 2'b01);
@@ -903,7 +913,7 @@ class tb_case;
         tb_datagram datagram;
 
         add_setting(reset_edge + 10, SettingEnable, 2'b01);
-        datagram = new_datagram(0, number, 12);
+        datagram = new_datagram(0, number, 12, 0, 42);
         line_edges(reset_edge + 10, datagram.beats, 100, edges);
         void'(add_copy(1, datagram, edges, 0));
         place_single(0, new_datagram(0, number + 1, 12), 0, 16, 20);
@@ -974,6 +984,28 @@ class tb_case;
             line_edges(play_at, datagram.beats, 100, edges);
             void'(add_copy(0, datagram, edges, 0));
           end
+        end
+      end
+
+      // Line A leads with 4-beat frames (sequence beat 3) every 10 cycles and loses datagrams w and
+      // w + 4, and line B sends every datagram 60 cycles after A's slot. B's copy of w has its
+      // sequence beat at beat 5, so A's next first beat meets each play of it before its verdict.
+      CaseStarvedPlay: begin
+        longint slot;
+
+        slot = reset_edge + 10;
+        for (int i = 0; i < StarvedDatagrams; i++) begin
+          longint edges[$];
+          tb_datagram datagram;
+          bit starved;
+
+          starved = i == StarvedIndex;
+          datagram = new_datagram(0, number + 32'(i), starved ? 6 : 4, 0, starved ? 66 : 42);
+          line_edges(slot, datagram.beats, 100, edges);
+          if (!starved && i != StarvedIndex + 4) void'(add_copy(0, datagram, edges, 0));
+          foreach (edges[k]) edges[k] += 60;
+          void'(add_copy(1, datagram, edges, 0));
+          slot += starved ? 13 : 10;
         end
       end
 
@@ -1120,6 +1152,21 @@ class tb_case;
       CaseDisableReceived: reached = a[MERGE_ACCEPTED] == 1 && b[MERGE_ACCEPTED] == 0;
       CaseOverlongRejected: reached = a[MERGE_ACCEPTED] == 1 || b[MERGE_ACCEPTED] == 1;
       CaseOverlongUnnumbered: reached = a[MERGE_OVERFLOWS] == 1 && b[MERGE_OVERFLOWS] == 1;
+      CaseStarvedPlay: begin
+        kw_merge_frame starved;
+        kw_merge_frame fifth;
+
+        // Report how B's copy of w and of w + 4 fared
+        foreach (model.frames[i]) begin
+          if (model.frames[i].line != 1) continue;
+          if (model.frames[i].number == first_number + StarvedIndex) starved = model.frames[i];
+          if (model.frames[i].number == first_number + StarvedIndex + 4) fifth = model.frames[i];
+        end
+        $display("[tb_arbiter] %s: B's copy of w started %0d times, cut %0d times, accepted %b, wait %0d; B's copy of w + 4 accepted %b; LINE_OVERFLOW_B %0d",
+                 name, starved.passes, starved.cuts, starved.accepted(), starved.wait_of(0),
+                 fifth.accepted(), b[MERGE_OVERFLOWS]);
+        reached = starved.cuts > 0 && starved.accepted();
+      end
       CaseNoChannelPlay: begin
         int unsigned entered[$];
 

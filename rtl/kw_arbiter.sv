@@ -118,6 +118,7 @@ module kw_arbiter
   logic      [Lines-1:0]                     play_cut;
   logic      [Lines-1:0]                     play_drop;
   logic      [Lines-1:0]                     play_abort;
+  logic      [Lines-1:0]                     play_preempted;
   logic      [Lines-1:0]                     port_limit;
   logic      [Lines-1:0]                     ingress_taken;
   logic      [Lines-1:0]                     down;
@@ -175,6 +176,7 @@ module kw_arbiter
         .play_cut_o           (play_cut[l]),
         .play_drop_o          (play_drop[l]),
         .play_abort_o         (play_abort[l]),
+        .play_preempted_o     (play_preempted[l]),
         .port_limit_o         (port_limit[l]),
         .ingress_taken_o      (ingress_taken[l]),
         .down_o               (down[l]),
@@ -201,6 +203,7 @@ module kw_arbiter
 
   // Decide who holds the merged stream in this cycle
   logic free;
+  logic holder_preempted;
   logic preemptable;
   logic both_start;
   logic abort;
@@ -208,7 +211,10 @@ module kw_arbiter
   // A play dropped in the cycle of its first beat leaves the stream free
   assign abort = holder_q && holder_play_q && play_abort[holder_line_q];
   assign free = !holder_q || abort;
-  assign preemptable = holder_q && !holder_single_q && !holder_judged_q && !abort;
+  // A play of a frame that was preempted before runs on, and the leading line waits behind it
+  assign holder_preempted = holder_play_q && play_preempted[holder_line_q];
+  assign preemptable = holder_q && !holder_single_q && !holder_judged_q && !holder_preempted &&
+      !abort;
   // Both lines can pass only when neither has a frame waiting ahead of its first beat
   assign both_start = &(port_start & ~waiting);
 
@@ -260,7 +266,7 @@ module kw_arbiter
   // the cycle from kw_ingress, so its position is chosen ahead of the line select and the cut.
   logic [Lines-1:0][4:0] line_cut_position;
   logic [Lines-1:0][4:0] play_cut_position;
-  logic [        4:0]    merged_cut_position;
+  logic [      4:0]      merged_cut_position;
 
   for (genvar l = 0; l < Lines; l++) begin : g_cut_position
     assign line_cut_position[l] = line_end[l].finish ? line_end[l].finish_position : 5'(BeatBytes);
@@ -814,6 +820,12 @@ module kw_arbiter
   endproperty
   a_judged_not_preempted :
   assert property (p_judged_not_preempted);
+
+  property p_preempted_once;
+    @(posedge clk) disable iff (!rst_n) |preempt |-> !holder_preempted;
+  endproperty
+  a_preempted_once :
+  assert property (p_preempted_once);
 
   property p_single_line_pass_through;
     @(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Line buffer, frame ring and player of the arbiter
+// Line buffer, frame places and player of the arbiter
 
 module kw_arbiter_line
   import kw_pkg::*;
@@ -75,6 +75,7 @@ module kw_arbiter_line
     output logic                           play_cut_o,
     output logic                           play_drop_o,
     output logic                           play_abort_o,
+    output logic                           play_preempted_o,
 
     // Beat at the port is the last one that a frame in the merged stream can carry
     output logic port_limit_o,
@@ -88,14 +89,12 @@ module kw_arbiter_line
   localparam int unsigned Depth = CFG.line_buffer_beats;
   localparam int unsigned AddressWidth = kw_idx_w(Depth);
   localparam int unsigned EntryWidth = kw_idx_w(Frames);
-  localparam int unsigned RingWidth = EntryWidth + 1;
   localparam int unsigned FillWidth = AddressWidth + 1;
   localparam int unsigned LongestFrame = 96;
   localparam int unsigned FrameBeats = (LongestFrame < Depth) ? LongestFrame : Depth;
 
   typedef logic [AddressWidth-1:0] address_t;
   typedef logic [FillWidth-1:0] fill_t;
-  typedef logic [RingWidth-1:0] ring_t;
   typedef logic [IndexWidth-1:0] index_t;
 
   // Beat as kept in the buffer
@@ -153,13 +152,15 @@ module kw_arbiter_line
       .passed_o        (sequence_passed)
   );
 
-  // Frame ring entries
+  // Frame places
   logic     [    Frames-1:0]                     held_q;
   logic     [    Frames-1:0]                     stream_q;
   logic     [    Frames-1:0]                     errored_q;
   logic     [    Frames-1:0]                     numbered_q;
   logic     [    Frames-1:0]                     overlong_q;
   logic     [    Frames-1:0]                     unnumbered_q;
+  logic     [    Frames-1:0]                     preempted_q;
+  logic     [    Frames-1:0][        Frames-1:0] older_q;
   fill_t    [    Frames-1:0]                     start_q;
   index_t   [    Frames-1:0]                     written_q;
   index_t   [    Frames-1:0]                     sequence_index_q;
@@ -169,8 +170,7 @@ module kw_arbiter_line
   logic     [    Frames-1:0][TimestampWidth-1:0] timestamp_q;
   framing_t [    Frames-1:0]                     framing_q;
 
-  ring_t                                         head_q;
-  ring_t                                         tail_q;
+  logic     [EntryWidth-1:0]                     free_entry_q;
   fill_t                                         write_pointer_q;
 
   // Frame at the port
@@ -188,12 +188,10 @@ module kw_arbiter_line
   logic                                          port_taken;
   logic                                          port_dual;
   logic                                          allocate;
-  logic     [EntryWidth-1:0]                     tail_entry;
 
   assign port_taken = port_first ? enable_i : port_taken_q;
   assign port_dual  = port_first ? enable_i && dual_i : port_dual_q;
   assign allocate   = port_first && !port_last && enable_i && dual_i && space_ok_o;
-  assign tail_entry = tail_q[EntryWidth-1:0];
 
   // Write the beats of a frame taken under the two-line rules
   logic                  port_entry_valid;
@@ -209,7 +207,7 @@ module kw_arbiter_line
   logic port_held;
 
   assign port_held = allocate || (!port_first && port_held_q && held_q[port_entry_q]);
-  assign port_entry = allocate ? tail_entry : port_entry_q;
+  assign port_entry = allocate ? free_entry_q : port_entry_q;
   assign write = beat_i.valid && port_entry_valid &&
       (allocate || written_q[port_entry] < index_t'(FrameBeats));
   assign overlong = beat_i.valid && !port_first && port_entry_valid_q &&
@@ -239,37 +237,39 @@ module kw_arbiter_line
   // Player state
   logic                          play_q;
   logic         [EntryWidth-1:0] play_entry_q;
+  logic                          play_preempted_q;
   index_t                        play_count_q;
   address_t                      read_address_q;
   logic                          out_valid_q;
   index_t                        out_index_q;
   stored_beat_t                  read_beat;
 
-  // Pick the oldest waiting frame that can still be played, in ring order from the head. A frame
-  // that is errored, already received, without a channel, past the longest size or of a disabled
-  // line is released at the next edge at the latest, so it is passed over. Its entry can be
-  // allocated again after that edge, so a play started from it would read another frame.
+  // Pick the oldest waiting frame that can still be played, in arrival order. A frame that is
+  // errored, already received, without a channel, past the longest size or of a disabled line is
+  // released at the next edge at the latest, so it is passed over. Its place can be allocated
+  // again after that edge, so a play started from it would read another frame.
+  logic         [    Frames-1:0] playable;
+  logic         [    Frames-1:0] play_first;
   logic                          wait_valid;
   logic         [EntryWidth-1:0] wait_entry;
 
+  for (genvar k = 0; k < Frames; k++) begin : g_playable
+    assign playable[k] = enable_i && held_q[k] && !stream_q[k] && !errored_q[k] &&
+        !(port_error && end_entry_q == EntryWidth'(k)) &&
+        !received_drop_i[k] &&
+        !(overlong && port_entry_q == EntryWidth'(k)) &&
+        !(port_held_q && port_entry_q == EntryWidth'(k) && (port_no_number || port_no_channel));
+    assign play_first[k] = playable[k] && !(|(playable & older_q[k]));
+  end
+
   always_comb begin
-    wait_valid = 1'b0;
     wait_entry = '0;
-    for (int k = Frames - 1; k >= 0; k--) begin
-      logic [EntryWidth-1:0] entry;
-      entry = head_q[EntryWidth-1:0] + EntryWidth'(k);
-      if (enable_i && held_q[entry] && !stream_q[entry] && !errored_q[entry] &&
-          !(port_error && end_entry_q == entry) &&
-          !received_drop_i[entry] &&
-          !(overlong && port_entry_q == entry) &&
-          !(port_held_q && port_entry_q == entry && (port_no_number || port_no_channel)))
-      begin
-        wait_valid = 1'b1;
-        wait_entry = entry;
-      end
+    for (int k = 0; k < Frames; k++) begin
+      if (play_first[k]) wait_entry = wait_entry | EntryWidth'(k);
     end
   end
 
+  assign wait_valid = |playable;
   assign wait_valid_o = wait_valid;
 
   // A frame dropped at the next edge still waits in this cycle, so a first beat of the line
@@ -316,13 +316,14 @@ module kw_arbiter_line
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      play_q         <= 1'b0;
-      play_entry_q   <= '0;
-      play_count_q   <= '0;
-      read_address_q <= '0;
-      out_valid_q    <= 1'b0;
-      out_index_q    <= '0;
-      abort_armed_q  <= 1'b0;
+      play_q           <= 1'b0;
+      play_entry_q     <= '0;
+      play_preempted_q <= 1'b0;
+      play_count_q     <= '0;
+      read_address_q   <= '0;
+      out_valid_q      <= 1'b0;
+      out_index_q      <= '0;
+      abort_armed_q    <= 1'b0;
     end else begin
       // Arm when the frame at the port has its 96th beat written and goes on
       abort_armed_q <= play_start_i && port_entry_valid && port_entry == wait_entry &&
@@ -334,8 +335,9 @@ module kw_arbiter_line
         play_count_q   <= play_start_i ? index_t'(1) : play_count_q + 1'b1;
       end
       if (play_start_i) begin
-        play_q       <= 1'b1;
-        play_entry_q <= wait_entry;
+        play_q           <= 1'b1;
+        play_entry_q     <= wait_entry;
+        play_preempted_q <= preempted_q[wait_entry];
       end else if (preempt_i || (play_q && play_end)) begin
         play_q <= 1'b0;
       end
@@ -374,6 +376,7 @@ module kw_arbiter_line
   assign play_cut_o = play_last_out && !read_beat.last;
   assign play_drop_o = play_drop;
   assign play_abort_o = play_abort;
+  assign play_preempted_o = play_preempted_q;
   assign port_limit_o = !port_first && port_index_q == index_t'(FrameBeats - 1);
 
   // Waiting copies with a channel and number. A copy whose FCS error shows in this cycle goes
@@ -421,7 +424,7 @@ module kw_arbiter_line
   assign port_end_o = frame_i.finish && end_dual_q;
   assign port_end_good_o = !frame_i.fcs_error;
 
-  // Release of entries
+  // Release of places
   logic [Frames-1:0] release_entry;
 
   for (genvar k = 0; k < Frames; k++) begin : g_release
@@ -456,13 +459,13 @@ module kw_arbiter_line
     end
   end
 
-  // Update the entries
+  // Update the places
   for (genvar k = 0; k < Frames; k++) begin : g_entry
     logic allocated;
     logic port_frame;
     logic port_owner;
 
-    assign allocated  = allocate && tail_entry == EntryWidth'(k);
+    assign allocated  = allocate && free_entry_q == EntryWidth'(k);
     assign port_frame = port_entry_valid && port_entry == EntryWidth'(k);
     assign port_owner = port_held && port_entry == EntryWidth'(k);
 
@@ -474,6 +477,7 @@ module kw_arbiter_line
         numbered_q[k]       <= 1'b0;
         overlong_q[k]       <= 1'b0;
         unnumbered_q[k]     <= 1'b0;
+        preempted_q[k]      <= 1'b0;
         start_q[k]          <= '0;
         written_q[k]        <= '0;
         sequence_index_q[k] <= '0;
@@ -487,11 +491,13 @@ module kw_arbiter_line
         numbered_q[k]   <= 1'b0;
         overlong_q[k]   <= 1'b0;
         unnumbered_q[k] <= 1'b0;
+        preempted_q[k]  <= 1'b0;
         start_q[k]      <= write_pointer_q;
         written_q[k]    <= index_t'(1);
       end else begin
         if (release_entry[k]) held_q[k] <= 1'b0;
         if (preempt_i) stream_q[k] <= 1'b0;
+        if (preempt_i && held_q[k] && stream_q[k]) preempted_q[k] <= 1'b1;
         if (play_start_i && wait_entry == EntryWidth'(k)) stream_q[k] <= 1'b1;
         if (port_frame && write) written_q[k] <= written_q[k] + 1'b1;
         if (port_frame && overlong) overlong_q[k] <= 1'b1;
@@ -556,65 +562,72 @@ module kw_arbiter_line
     end
   end
 
-  // Advance the ring pointers
-  logic  [Frames-1:0] held_next;
-  ring_t              tail_next;
-  ring_t              head_next;
-  fill_t              write_pointer_next;
-
-  assign tail_next = tail_q + ring_t'(allocate);
-  assign write_pointer_next = write_pointer_q + fill_t'(write);
-
-  always_comb begin
-    held_next = held_q & ~release_entry;
-    if (allocate) held_next[tail_entry] = 1'b1;
-  end
-
-  always_comb begin
-    logic found;
-    found     = 1'b0;
-    head_next = tail_next;
-    for (int k = 0; k < Frames; k++) begin
-      ring_t position;
-      position = head_q + ring_t'(k);
-      if (!found && position != tail_next && held_next[position[EntryWidth-1:0]]) begin
-        found     = 1'b1;
-        head_next = position;
+  // Arrival order of the places. A place allocated now is younger than every other place.
+  for (genvar k = 0; k < Frames; k++) begin : g_order
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        older_q[k] <= '0;
+      end else if (allocate) begin
+        if (free_entry_q == EntryWidth'(k)) older_q[k] <= ~(Frames'(1) << k);
+        else older_q[k][free_entry_q] <= 1'b0;
       end
     end
   end
 
-  // Room for one more frame of the longest size, as the ring stands now
-  fill_t head_start;
-  fill_t used_beats;
-  fill_t room_beats;
-  ring_t used_frames;
-  logic  room_next;
+  // Oldest held frame, where the used beats of the buffer begin
+  logic  [Frames-1:0] oldest;
+  fill_t              head_start;
 
-  assign head_start = head_q == tail_q ? write_pointer_q : start_q[head_q[EntryWidth-1:0]];
+  for (genvar k = 0; k < Frames; k++) begin : g_oldest
+    assign oldest[k] = held_q[k] && !(|(held_q & older_q[k]));
+  end
+
+  always_comb begin
+    head_start = |held_q ? '0 : write_pointer_q;
+    for (int k = 0; k < Frames; k++) begin
+      if (oldest[k]) head_start = head_start | start_q[k];
+    end
+  end
+
+  // Room for one more frame of the longest size, and the place it will take. Both read the
+  // registered places, so a place released at an edge is offered to a first beat two edges later.
+  fill_t                  write_pointer_next;
+  fill_t                  used_beats;
+  fill_t                  room_beats;
+  logic  [    Frames-1:0] allocated_place;
+  logic  [    Frames-1:0] free_places;
+  logic  [EntryWidth-1:0] free_next;
+  logic                   room_next;
+
+  assign write_pointer_next = write_pointer_q + fill_t'(write);
   assign used_beats = write_pointer_q - head_start;
   assign room_beats = fill_t'(Depth) - used_beats;
-  assign used_frames = tail_q - head_q;
+  assign allocated_place = allocate ? Frames'(1) << free_entry_q : '0;
+  assign free_places = ~held_q & ~allocated_place;
 
-  // Count the beat written and the frame allocated in this cycle too, because the room is read by
+  always_comb begin
+    free_next = '0;
+    for (int k = Frames - 1; k >= 0; k--) begin
+      if (free_places[k]) free_next = EntryWidth'(k);
+    end
+  end
+
+  // Count the beat written and the place allocated in this cycle too, because the room is read by
   // the first beat of the next cycle. Without them a first beat right after the last written beat
   // of another frame could overrun the oldest held frame by one beat. Both only steer the final
   // select, so the compares stay on registered state.
   assign room_next = (write ? room_beats > fill_t'(FrameBeats) :
-                              room_beats >= fill_t'(FrameBeats)) &&
-      (allocate ? used_frames < ring_t'(Frames - 1) : used_frames < ring_t'(Frames));
+                              room_beats >= fill_t'(FrameBeats)) && |free_places;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q          <= '0;
-      tail_q          <= '0;
+      free_entry_q    <= '0;
       write_pointer_q <= '0;
       space_ok_o      <= 1'b1;
     end else begin
-      head_q <= head_next;
-      tail_q <= tail_next;
+      free_entry_q    <= free_next;
       write_pointer_q <= write_pointer_next;
-      space_ok_o <= room_next;
+      space_ok_o      <= room_next;
     end
   end
 
@@ -670,22 +683,22 @@ module kw_arbiter_line
   assert property (p_down_at_limit);
 
   property p_ring_bounded;
-    @(posedge clk) disable iff (!rst_n)
-      ring_t'(tail_q - head_q) <= ring_t'(Frames) && used_beats <= fill_t'(Depth);
+    @(posedge clk) disable iff (!rst_n) used_beats <= fill_t'(Depth);
   endproperty
   a_ring_bounded :
   assert property (p_ring_bounded);
 
-  property p_allocate_with_room;
+  // A place is allocated only when it is free, with room for the longest frame
+  property p_allocate_free;
     @(posedge clk) disable iff (!rst_n) allocate |->
-        !held_q[tail_entry] && used_frames < ring_t'(Frames) && room_beats >= fill_t'(FrameBeats);
+        !held_q[free_entry_q] && room_beats >= fill_t'(FrameBeats);
   endproperty
-  a_allocate_with_room :
-  assert property (p_allocate_with_room);
+  a_allocate_free :
+  assert property (p_allocate_free);
 
   // A write never lands on a beat of the oldest held frame
   property p_write_outside_held;
-    @(posedge clk) disable iff (!rst_n) write && head_q != tail_q |-> used_beats < fill_t'(Depth);
+    @(posedge clk) disable iff (!rst_n) write && |held_q |-> used_beats < fill_t'(Depth);
   endproperty
   a_write_outside_held :
   assert property (p_write_outside_held);
@@ -741,5 +754,60 @@ module kw_arbiter_line
   endproperty
   a_release_held :
   assert property (p_release_held);
+
+  // Held places are in a strict order, and the oldest of them begins the used beats
+  for (genvar i = 0; i < Frames; i++) begin : g_order_check
+    property p_oldest_first;
+      @(posedge clk) disable iff (!rst_n)
+        held_q[i] |-> !older_q[i][i] && fill_t'(start_q[i] - head_start) <= used_beats;
+    endproperty
+    a_oldest_first :
+    assert property (p_oldest_first);
+
+    for (genvar j = i + 1; j < Frames; j++) begin : g_pair
+      property p_age_order;
+        @(posedge clk) disable iff (!rst_n)
+          held_q[i] && held_q[j] |-> older_q[i][j] != older_q[j][i];
+      endproperty
+      a_age_order :
+      assert property (p_age_order);
+    end
+
+    // A place released at an edge is free in the room answer for a first beat two edges later
+    property p_free_after_release;
+      @(posedge clk) disable iff (!rst_n) release_entry[i] |=> free_places[i];
+    endproperty
+    a_free_after_release :
+    assert property (p_free_after_release);
+
+    // A frame leaves the stream by preemption at most once
+    property p_preempted_once;
+      @(posedge clk) disable iff (!rst_n) preempt_i && held_q[i] && stream_q[i] |-> !preempted_q[i];
+    endproperty
+    a_preempted_once :
+    assert property (p_preempted_once);
+  end
+
+  property p_one_oldest;
+    @(posedge clk) disable iff (!rst_n) |held_q |-> $onehot(
+        oldest
+    );
+  endproperty
+  a_one_oldest :
+  assert property (p_one_oldest);
+
+  property p_play_in_order;
+    @(posedge clk) disable iff (!rst_n) wait_valid |-> $onehot(
+        play_first
+    );
+  endproperty
+  a_play_in_order :
+  assert property (p_play_in_order);
+
+  property p_play_preempted;
+    @(posedge clk) disable iff (!rst_n) play_q |-> play_preempted_q == preempted_q[play_entry_q];
+  endproperty
+  a_play_preempted :
+  assert property (p_play_preempted);
 
 endmodule

@@ -613,13 +613,15 @@ come first, and then the rules are applied in this order.
    leading line passes and the other waits.
 3. Preemption. A dual-line frame of the leading line whose first beat is captured at t, while no
    earlier frame of its own line waits, takes the stream at t when a dual-line frame of the other
-   line holds it and has not been judged yet. The holder is not judged yet when t is at or before
-   the merged edge of its sequence beat or, for a holder with no channel, at or before the merged
-   edge of its last beat. The holder's last merged beat is then at t - 1. Nothing of it has been
-   accepted. It waits in its buffer again and is played later from its first beat, unless it is
-   known to have no channel (rule 6), in which case it is dropped. The holder is counted in
-   ``LINE_CUT`` of its line if at least one of its beats entered, so a play that was due to start
-   at t is not counted. A single-line frame is never preempted.
+   line holds it, has not been judged yet and has not been preempted before. The holder is not
+   judged yet when t is at or before the merged edge of its sequence beat or, for a holder with no
+   channel, at or before the merged edge of its last beat. The holder's last merged beat is then at
+   t - 1. Nothing of it has been accepted. It waits in its buffer again and is played later from
+   its first beat, unless it is known to have no channel (rule 6), in which case it is dropped. The
+   holder is counted in ``LINE_CUT`` of its line if at least one of its beats entered, so a play
+   that was due to start at t is not counted. A frame to which this rule has applied once, counted
+   or not, is never preempted again, and a first beat of the leading line that meets its play waits
+   (rule 5). A single-line frame is never preempted.
 4. Cut at the verdict. A frame judged duplicate or stale leaves the stream after its sequence beat,
    which is its last merged beat, and is dropped from its buffer. A frame judged new holds the
    stream to its last beat.
@@ -660,9 +662,8 @@ A one-beat frame (a runt) is never written into a buffer and never preempts. In 
 passes through when the stream is free and no frame of its line waits, and it is dropped otherwise.
 The frames of one line enter the merged stream in the order in which they arrived, apart from those
 that are dropped. Rule 8 keeps the copy of the line that does not lead out of the stream when its
-twin has already been accepted, so identical lines at the line rate never fill a buffer. With one
-line enabled, nothing waits and the stream is free at every first beat, so every frame passes
-through.
+twin has already been accepted. With one line enabled, nothing waits and the stream is free at every
+first beat, so every frame passes through.
 
 The lead
 ~~~~~~~~
@@ -709,11 +710,12 @@ As a result, a line that keeps losing or corrupting datagrams does not keep the 
 copy of a number ended good while the leading line's copy of it ended errored takes the lead, and a
 line that only repeats what the other line already delivered never takes it. A line whose latest
 errored copy has a twin held in the other line's buffer gives the lead up, and cannot take it back
-while the twin is held, so the twin is not preempted by that line again unless a later errored
-copy of that line takes the place of the latest. The rules never disagree at one edge. Rules 2
-and 3 only move the lead away from the leading line, no rule moves it to a line against which rule
-3 holds, and rule 2 needs an errored outcome on the leading line where rule 1 needs a good one on
-the line that claims. When rule 3 holds against both lines, the lead stays where it is.
+while the twin is held unless a later errored copy of that line takes the place of the latest. The
+twin is therefore preempted by that line only before the lead moves, and at most once (rule 3 of
+`Merged stream`_). The rules never disagree at one edge. Rules 2 and 3 only move the lead away from
+the leading line, no rule moves it to a line against which rule 3 holds, and rule 2 needs an errored
+outcome on the leading line where rule 1 needs a good one on the line that claims. When rule 3 holds
+against both lines, the lead stays where it is.
 
 Latency with two lines
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -725,29 +727,34 @@ and its retract leaves 4 plus the wait of its last beat after its errored last b
 The record's timestamp is the ``tuser`` of the first beat of the accepted copy at its own port.
 
 A frame waits only when it meets the other line's frame in the merged stream. With identical lines,
-whatever their skew, and no loss or corruption, every record leaves exactly L after its trigger
-beat on the port that delivered the accepted copy, as long as the lead stays on the line whose
-copies arrive first. A record can be delayed when one line delivers a datagram that the other lost
-or corrupted, and while the lead moves to the other line, because one scoring pipeline cannot take
-two new frames at once. ``LINE_DELAYED`` counts, per line, the frames judged new after being
-played. ``LONGEST_WAIT`` holds the largest wait, in cycles, of the sequence beat of such a frame.
-The wait never grows along a played frame, because it catches up with its port whenever the port
-pauses, down to a wait of P. The wait of the sequence beat therefore bounds the wait of every
-trigger beat of the frame. This limit of the dual-line mode is listed among the known issues.
+whatever their skew, and no loss or corruption, every record leaves exactly L after its trigger beat
+on the port that delivered the accepted copy, as long as the lead stays on the line whose copies
+arrive first and no first beat of the leading line meets the play of a copy of the other line that
+has been preempted before and is not judged yet. Such a first beat waits (rule 3 of
+`Merged stream`_), so its records are delayed by the rest of that play up to its verdict and G. A
+record can also be delayed when one line delivers a datagram that the other lost or corrupted, and
+while the lead moves to the other line, because one scoring pipeline cannot take two new frames at
+once. ``LINE_DELAYED`` counts, per line, the frames judged new after being played. ``LONGEST_WAIT``
+holds the largest wait, in cycles, of the sequence beat of such a frame. The wait never grows along
+a played frame, because it catches up with its port whenever the port pauses, down to a wait of P.
+The wait of the sequence beat therefore bounds the wait of every trigger beat of the frame. This
+limit of the dual-line mode is listed among the known issues.
 
 The copy that follows an errored copy of the leading line is delayed in this way. Until rule 3 of
 `The lead`_ moves the lead, that is, up to two edges after the later of the errored last beat and
-the copy's own sequence beat at its port, a frame of the leading line can still preempt it, and it
-is then played again from its first beat. After that it is not preempted, but it still waits for
-the stream to be free for G edges, so a frame that starts less than G edges after the previous
-holder's last merged beat passes through ahead of it.
+the copy's own sequence beat at its port, a frame of the leading line can still preempt it if it has
+not been preempted before, and it is then played again from its first beat. After that it is not
+preempted, but it still waits for the stream to be free for G edges, so a frame that starts less
+than G edges after the previous holder's last merged beat passes through ahead of it. A frame is
+taken out of the stream by the other line at most once, so its wait is bounded by the frames ahead
+of it in the order of rule 1 of `Merged stream`_.
 
 Buffers
 ~~~~~~~
 
-Each line has a buffer of 256 beats and 4 frame places, used as a ring. Every dual-line frame that
-is taken is written into its line's buffer as it arrives, from its first beat until it is released.
-A single-line frame is never written into a buffer, takes no space and never overflows. A frame is
+Each line has a buffer of 256 beats and 4 frame places. Every dual-line frame that is taken is
+written into its line's buffer as it arrives, from its first beat until it is released. A
+single-line frame is never written into a buffer, takes no space and never overflows. A frame is
 released at these edges:
 
 * a frame that passes through and is judged, at its verdict edge, whatever the verdict;
@@ -764,14 +771,15 @@ released at these edges:
 * a waiting frame that reaches its 97th beat at edge c, at c + 1;
 * a waiting frame of a line whose enable is cleared, at the edge after the write takes effect.
 
-A preempted frame is not released. The ring gives space back in arrival order only, so the used
-part of a buffer runs from the first beat of the oldest frame that is still held to the latest beat
-written, and it includes any released frame in between. For a first beat captured at edge f, the
-latest beat written is the latest beat of its line that was captured before f and written, so a
-last beat captured at f - 1 is already counted. At its first beat a frame needs 96 free beats
-(1,536 bytes) and a free frame place. If it finds fewer, it is dropped whole and counted in
-``LINE_OVERFLOW`` of its line, and it neither passes through nor waits. A first beat captured two
-edges or more after a release sees the space of the released frame free, and one captured at the
+A preempted frame is not released. A frame place is free again after its frame is released, whatever
+the order of release. The beats of a buffer are used as a ring: the used part runs from the first
+beat of the oldest frame that is still held to the latest beat written, and it includes any released
+frame in between. For a first beat captured at edge f, the latest beat written is the latest beat of
+its line that was captured before f and written, so a last beat captured at f - 1 is already
+counted. At its first beat a frame needs 96 free beats (1,536 bytes) and a free frame place. If it
+finds fewer, it is dropped whole and counted in ``LINE_OVERFLOW`` of its line, and it neither passes
+through nor waits. A first beat captured two edges or more after a release sees the place of the
+released frame free, and its beats too when no older frame is still held. One captured at the
 release edge or before does not. In between the order is free.
 
 A dual-line frame longer than 96 beats is counted in ``LINE_OVERFLOW`` at the capture edge c of its
@@ -786,13 +794,26 @@ judged new, that beat ends it with the FCS-error flag, so its mark is cleared, i
 are discarded, and its records due after that beat are suppressed or retracted as for any errored
 frame. A single-line frame is not limited.
 
-The buffers are sized for identical lines at the 25 Gb/s line rate, whatever their skew, loss or
-FCS errors. A duplicate copy holds the merged stream only up to its verdict, a whole datagram
-crosses the stream twice only when its first copy is corrupted, a waiting copy that ended with an
-FCS error is never played, and a waiting copy whose twin was accepted is dropped by rule 8 of
-`Merged stream`_ without being played. When the leading line corrupts its copies, the lead moves to
-the other line (rules 2 and 3 of `The lead`_), whose waiting copies are then played ahead of those
-of the corrupting line, so a burst of errors cannot make every datagram cross the stream twice.
+Whether a line's buffer has room follows from the release edges listed above, so you can check a
+traffic pattern against them. A copy whose twin has already been accepted holds its place only up to
+its verdict edge, or until rule 8 of `Merged stream`_ drops it, at the later of the edges two after
+its own sequence beat at its port and two after its twin's last merged beat. A waiting copy that
+ended with an FCS error is dropped two edges after its last beat. Only a copy that must be played,
+because its twin has not been accepted (the other line lost or corrupted it, or delivers it later),
+keeps its place and beats until its play ends, and the frames that its line receives in the meantime
+are held behind it. It is preempted at most once, so it is released after the frames ahead of it in
+the order of rule 1 of `Merged stream`_ and its own play.
+
+With identical lines at the 25 Gb/s line rate and no loss or FCS error, whatever their skew, no
+frame is dropped for a full buffer as long as the lead stays on the line whose copies arrive first,
+because every copy of the other line is then cut or dropped once its twin is accepted. When the
+leading line corrupts its copies, the lead moves to the other line (rules 2 and 3 of `The lead`_),
+whose waiting copies are then played ahead of those of the corrupting line, so a burst of errors
+cannot make every datagram cross the stream twice. No buffer size holds for every pattern of loss.
+During a long burst of losses on one line, the late copies of the other line and the current frames
+of the first line must both cross the one merged stream, which with frames of 96 beats (one per
+177.6 cycles of line time on each line) is more than the stream can carry, so the buffers then fill
+and frames are counted in ``LINE_OVERFLOW``. This limit is listed among the known issues.
 
 Line health
 ~~~~~~~~~~~

@@ -32,7 +32,7 @@ Units
    * - ``kw_arbiter``
      - merges the two lines, sequence windows and verdicts, line buffers, lead, idle timers, merged
        frame tags
-     - ``kw_ram_1r1w``: one buffer per line; windows and frame queues in flops
+     - ``kw_ram_1r1w``: one buffer per line; windows and frame places in flops
    * - ``kw_msgsplit``
      - delineates messages, accepts them, assigns sequence number, parity and context, forms slots
      - flops
@@ -610,8 +610,13 @@ free, so the previous frame's last merged beat is at e - 2 or earlier, which is 
 is decided a cycle ahead, it takes the stream before a port frame that starts at the same edge. A
 first beat of the leading line at that edge can still preempt the play, which then had no merged
 beat, is not counted as cut and keeps waiting. Each line offers its oldest frame that can still be
-played, and the line that leads in the deciding cycle goes first, so the choice needs neither an
-age compare nor a search across lines.
+played, and the line that leads in the deciding cycle goes first, so the choice needs no search
+across lines.
+
+Each frame place keeps a preempted bit, set when its frame leaves the stream by preemption, whether
+or not a beat of it had entered. The player registers the bit of the frame that it starts, so the
+merge reads it from a register beside the holder flags, and a play of a frame that was preempted
+before cannot be preempted again. The first beat of the leading line then waits.
 
 A frame takes the two-line rules when both lines are enabled at its first beat, when a frame under
 the two-line rules holds the stream or waits in either buffer, or when a frame of the other line
@@ -648,7 +653,7 @@ Sequence numbers and windows
 
 Each line extracts the sequence field from its beats at the port, with the setting sampled at the
 frame's first beat, and keeps the number, the channel and the lead note of the frame. A played frame
-takes them from its frame entry, so the number is ready when the sequence beat enters the merged
+takes them from its frame place, so the number is ready when the sequence beat enters the merged
 stream. The window of the frame's channel is compared in the cycle after, and the verdict and the
 window update are registered at the verdict edge. ``beat_t.verdict`` of the merged stream is the
 line's filter verdict with the window verdict folded in, so ``kw_msgsplit`` sees a duplicate or
@@ -662,7 +667,7 @@ The 16 windows are flops: a seeded bit, a 32-bit newest number and 64 marks each
 circular bitmap indexed by the number modulo 64. A new number clears the marks it passes over, and
 the lost count is the number of clear marks among them, from a balanced adder tree, plus the
 distance beyond 64. An FCS error on a frame judged new clears the mark of its number, which the
-frame entry keeps until its last beat.
+frame place keeps until its last beat.
 
 A waiting copy whose twin has already been accepted must not be played, or the line that does not
 lead would replay every datagram up to its verdict and fill its buffer at the line rate. Each line
@@ -685,14 +690,14 @@ is. The lead also moves when both registers hold one channel and number, the lea
 ended errored and the other line's ended good. Without this, a line that corrupts every copy keeps
 the lead, its copies are played before the good ones, and every datagram crosses the stream twice.
 
-That second move comes too late when the leading line starts its next frame before the good twin
-has ended. The twin is then played in the gap and preempted by that frame, again and again while
-the leading line keeps sending. Each line therefore also keeps the channel and number of its latest
-errored copy, loaded from the lead register when a numbered frame ends errored at the port. The
-errored copy is compared with every entry of the other line's frame queue that is held, has its
-number and is not known to have ended errored, with the frame end of the current cycle folded in.
-A hit takes the lead from that line, and it blocks both earlier moves towards it, so the lead cannot
-come back while the twin is held. When both lines hit, the lead stays. The compare is four 36-bit
+That second move comes too late when the leading line starts its next frame before the good twin has
+ended. The twin is then played in the gap and preempted by that frame, and the corrupting line keeps
+the lead for the frames after it. Each line therefore also keeps the channel and number of its
+latest errored copy, loaded from the lead register when a numbered frame ends errored at the port.
+The errored copy is compared with every frame place of the other line that is held, has its number
+and is not known to have ended errored, with the frame end of the current cycle folded in. A hit
+takes the lead from that line, and it blocks both earlier moves towards it, so the lead cannot come
+back while the twin is held. When both lines hit, the lead stays. The compare is four 36-bit
 equalities per line on registers, ahead of the lead flop.
 
 Buffers
@@ -701,22 +706,34 @@ Buffers
 Each line writes every frame that it takes under the two-line rules into its buffer as it arrives.
 A frame under the single-line rules is not written and takes no space. The buffer is a
 ``kw_ram_1r1w`` of ``line_buffer_beats`` entries, each holding one beat with the fields of
-``beat_t`` and ``beat_end_t`` that a played beat needs. A frame queue of ``line_buffer_frames``
-entries in flops holds each frame's first address, beat count, timestamp, sampled framing,
-number, channel and status. The buffer is a ring and gives space back in arrival order only. A
-frame is admitted at its first beat only if 96 beats and a queue entry are free, so a frame of up
-to 1,536 bytes always fits. The admission test is a flag registered at the previous edge from the
-ring as it stood then, with the beat written and the queue entry taken in that cycle counted in.
-Without them, a first beat that follows another frame's last beat at the next edge would see one
-beat too many free, and the 96th beat of a long frame could overwrite the first beat of the oldest
-held frame. The write and the allocation only select between two compares made on registered
-state, so they add one multiplexer in front of the flag. Assertions check that an admitted frame
-finds the room and that no write lands on a beat of the oldest held frame.
+``beat_t`` and ``beat_end_t`` that a played beat needs. The ``line_buffer_frames`` frame places are
+flops that hold each frame's first address, beat count, timestamp, sampled framing, number, channel
+and status. A place is given back when its frame is released, in any order, while the beats stay a
+ring that runs from the first beat of the oldest held frame to the write pointer.
+
+An age matrix orders the places by arrival. Each place has one bit per other place that says
+whether that place was allocated before it, and an allocation sets the row of the new place and
+clears its column. The oldest held place, whose first address starts the used beats, and the oldest
+frame that can be played are both found with one AND-OR level per place over the matrix, so the
+order needs neither pointers nor a search from a head.
+
+A frame is admitted at its first beat only if 96 beats and a place are free, so a frame of up to
+1,536 bytes always fits. The admission flag and the place that the next first beat takes are
+registered at the previous edge from the places as they stood then, with the beat written and the
+place taken in that cycle counted in. Without them, a first beat that follows another frame's last
+beat at the next edge would see one beat too many free, and the 96th beat of a long frame could
+overwrite the first beat of the oldest held frame. The write and the allocation only select between
+two compares made on registered state, so they add one multiplexer in front of the flag. Because
+the room is computed from the registered places, a release reaches only the held bit of its place
+in its cycle, and a place released at an edge is offered to a first beat two edges later.
+Assertions check that a place is allocated only when free, that the age order of the held places is
+strict and agrees with their first addresses, that a released place is free for the room answer at
+the next edge and that no write lands on a beat of the oldest held frame.
 
 A waiting frame that is released at the next edge is passed over when a play is chosen: a frame
 that is known to be errored, already received or without a channel, one of a disabled line, and
-one whose 97th beat arrives in the cycle. A play started from it would read its entry after the
-entry was given back, and a later frame could then be written into the beats that the play reads.
+one whose 97th beat arrives in the cycle. A play started from it would read its place after the
+place was given back, and a later frame could then be written into the beats that the play reads.
 
 A frame that passes through is never read from the buffer, so its space is released at its verdict.
 A played frame is released at the edge after its last merged beat, because its beats are read from

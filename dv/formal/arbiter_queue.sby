@@ -2,7 +2,8 @@
 # second frame of a line can wait behind the first. The prove task is a k-induction at depth 6
 # from reset, not a bounded proof. It runs on bitwuzla, which takes about half the time of
 # yices on it, and the cover task on yices, which is the faster one there. The cover task reaches
-# two frames waiting in one line and the play of the second after the first at step 11.
+# two frames waiting in one line at step 7, a frame place given again while an older frame of its
+# line is still held at step 9, and the play of the second waiting frame after the first at step 13.
 
 [tasks]
 prove

@@ -53,7 +53,6 @@ module kw_fv_arbiter
   localparam int unsigned NumberWidth = 32;
   localparam int unsigned Frames = CFG.line_buffer_frames;
   localparam int unsigned EntryWidth = kw_idx_w(Frames);
-  localparam int unsigned RingWidth = EntryWidth + 1;
   localparam int unsigned IndexWidth = 7;
   localparam int unsigned RelativeWidth = 10;
   localparam int unsigned FrameCountWidth = 3;
@@ -242,49 +241,52 @@ module kw_fv_arbiter
   );
 
   // Arbiter and line unit state that the properties read
-  logic                                  holder;
-  logic                                  holder_line;
-  logic                                  holder_play;
-  logic                                  holder_single;
-  logic                                  holder_judged;
-  logic                                  holder_merged;
-  logic                                  merged_line;
-  logic                                  merged_play;
-  logic      [Lines-1:0]                 take;
-  logic      [Lines-1:0]                 play_start;
-  logic      [Lines-1:0]                 allocate;
-  logic      [Lines-1:0][EntryWidth-1:0] tail_entry;
-  logic      [Lines-1:0][ RingWidth-1:0] head;
-  logic      [Lines-1:0][ RingWidth-1:0] tail;
-  logic      [Lines-1:0]                 space_ok;
-  logic      [Lines-1:0][    Frames-1:0] held;
-  logic      [Lines-1:0][    Frames-1:0] stream;
-  index_t    [Lines-1:0][    Frames-1:0] written;
-  logic      [Lines-1:0][    Frames-1:0] numbered;
-  logic      [Lines-1:0][    Frames-1:0] overlong;
-  logic      [Lines-1:0][    Frames-1:0] errored;
-  index_t    [Lines-1:0][    Frames-1:0] sequence_index;
-  logic      [Lines-1:0]                 port_entry_valid;
-  logic      [Lines-1:0][EntryWidth-1:0] port_entry;
-  index_t    [Lines-1:0]                 port_index;
-  logic      [Lines-1:0]                 play;
-  logic      [Lines-1:0][EntryWidth-1:0] play_entry;
-  index_t    [Lines-1:0]                 play_count;
-  logic      [Lines-1:0]                 out_valid;
-  index_t    [Lines-1:0]                 out_index;
-  logic      [Lines-1:0]                 sequence_passed;
-  logic      [Lines-1:0]                 sequence_started;
-  logic      [Lines-1:0]                 sequence_complete;
-  relative_t [Lines-1:0]                 last_offset;
-  relative_t [Lines-1:0]                 last_relative;
-  relative_t [Lines-1:0][           3:0] byte_offset;
-  relative_t [Lines-1:0][           3:0] byte_relative;
-  logic      [Lines-1:0]                 write;
-  fill_t     [Lines-1:0]                 write_pointer;
-  logic      [Lines-1:0]                 read;
-  address_t  [Lines-1:0]                 read_address;
-  address_t  [Lines-1:0]                 read_address_q;
-  fill_t     [Lines-1:0][    Frames-1:0] start;
+  logic                                              holder;
+  logic                                              holder_line;
+  logic                                              holder_play;
+  logic                                              holder_single;
+  logic                                              holder_judged;
+  logic                                              holder_merged;
+  logic                                              merged_line;
+  logic                                              merged_play;
+  logic      [Lines-1:0]                             take;
+  logic      [Lines-1:0]                             play_start;
+  logic      [Lines-1:0]                             allocate;
+  logic      [Lines-1:0][EntryWidth-1:0]             place;
+  logic      [Lines-1:0]                             space_ok;
+  logic      [Lines-1:0][    Frames-1:0]             held;
+  logic      [Lines-1:0][    Frames-1:0]             stream;
+  logic      [Lines-1:0][    Frames-1:0]             preempted;
+  logic      [Lines-1:0][    Frames-1:0]             released;
+  logic      [Lines-1:0][    Frames-1:0][Frames-1:0] older;
+  index_t    [Lines-1:0][    Frames-1:0]             written;
+  logic      [Lines-1:0][    Frames-1:0]             numbered;
+  logic      [Lines-1:0][    Frames-1:0]             overlong;
+  logic      [Lines-1:0][    Frames-1:0]             errored;
+  index_t    [Lines-1:0][    Frames-1:0]             sequence_index;
+  logic      [Lines-1:0]                             port_entry_valid;
+  logic      [Lines-1:0][EntryWidth-1:0]             port_entry;
+  logic      [Lines-1:0]                             port_holds;
+  index_t    [Lines-1:0]                             port_index;
+  logic      [Lines-1:0]                             play;
+  logic      [Lines-1:0][EntryWidth-1:0]             play_entry;
+  logic      [Lines-1:0]                             play_preempted;
+  index_t    [Lines-1:0]                             play_count;
+  logic      [Lines-1:0]                             out_valid;
+  index_t    [Lines-1:0]                             out_index;
+  logic      [Lines-1:0]                             sequence_passed;
+  logic      [Lines-1:0]                             sequence_started;
+  logic      [Lines-1:0]                             sequence_complete;
+  relative_t [Lines-1:0]                             last_offset;
+  relative_t [Lines-1:0]                             last_relative;
+  relative_t [Lines-1:0][           3:0]             byte_offset;
+  relative_t [Lines-1:0][           3:0]             byte_relative;
+  logic      [Lines-1:0]                             write;
+  fill_t     [Lines-1:0]                             write_pointer;
+  logic      [Lines-1:0]                             read;
+  address_t  [Lines-1:0]                             read_address;
+  address_t  [Lines-1:0]                             read_address_q;
+  fill_t     [Lines-1:0][    Frames-1:0]             start;
 
   assign holder = u_arbiter.holder_q;
   assign holder_line = u_arbiter.holder_line_q;
@@ -300,11 +302,12 @@ module kw_fv_arbiter
 
   for (genvar l = 0; l < Lines; l++) begin : g_unit
     assign allocate[l] = u_arbiter.g_line[l].u_line.allocate;
-    assign tail_entry[l] = u_arbiter.g_line[l].u_line.tail_entry;
-    assign head[l] = u_arbiter.g_line[l].u_line.head_q;
-    assign tail[l] = u_arbiter.g_line[l].u_line.tail_q;
+    assign place[l] = u_arbiter.g_line[l].u_line.free_entry_q;
     assign held[l] = u_arbiter.g_line[l].u_line.held_q;
     assign stream[l] = u_arbiter.g_line[l].u_line.stream_q;
+    assign preempted[l] = u_arbiter.g_line[l].u_line.preempted_q;
+    assign released[l] = u_arbiter.g_line[l].u_line.release_entry;
+    assign older[l] = u_arbiter.g_line[l].u_line.older_q;
     assign written[l] = u_arbiter.g_line[l].u_line.written_q;
     assign numbered[l] = u_arbiter.g_line[l].u_line.numbered_q;
     assign overlong[l] = u_arbiter.g_line[l].u_line.overlong_q;
@@ -312,9 +315,11 @@ module kw_fv_arbiter
     assign sequence_index[l] = u_arbiter.g_line[l].u_line.sequence_index_q;
     assign port_entry_valid[l] = u_arbiter.g_line[l].u_line.port_entry_valid_q;
     assign port_entry[l] = u_arbiter.g_line[l].u_line.port_entry_q;
+    assign port_holds[l] = u_arbiter.g_line[l].u_line.port_held_q;
     assign port_index[l] = u_arbiter.g_line[l].u_line.port_index_q;
     assign play[l] = u_arbiter.g_line[l].u_line.play_q;
     assign play_entry[l] = u_arbiter.g_line[l].u_line.play_entry_q;
+    assign play_preempted[l] = u_arbiter.g_line[l].u_line.play_preempted_q;
     assign play_count[l] = u_arbiter.g_line[l].u_line.play_count_q;
     assign out_valid[l] = u_arbiter.g_line[l].u_line.out_valid_q;
     assign out_index[l] = u_arbiter.g_line[l].u_line.out_index_q;
@@ -369,7 +374,7 @@ module kw_fv_arbiter
       end else begin
         port_frame_q[l] <= port_frame[l];
         if (line_beat[l].valid) port_beat_q[l] <= port_beat[l] + 1'b1;
-        if (allocate[l]) entry_frame_q[l][tail_entry[l]] <= port_frame[l];
+        if (allocate[l]) entry_frame_q[l][place[l]] <= port_frame[l];
         chosen_read_q[l] <= read[l] && read_address[l] == chosen_address_q;
       end
     end
@@ -386,6 +391,64 @@ module kw_fv_arbiter
     // player's entry and count otherwise
     assign played_frame[l] = chosen_read_q[l] ? shadow_frame_q[l] : entry_frame_q[l][play_entry[l]];
     assign played_beat[l] = chosen_read_q[l] ? shadow_beat_q[l] : out_index[l];
+  end
+
+  // Note by place which held frames of a line arrived before which, and which frames were
+  // preempted. Both are set when the place is allocated, from the harness's own view of the
+  // arbiter, so the properties below do not read the line's order structure.
+  logic  [Lines-1:0][    Frames-1:0][Frames-1:0] arrived_q;
+  logic  [Lines-1:0][    Frames-1:0]             cut_before_q;
+  logic  [Lines-1:0][EntryWidth-1:0]             holder_place;
+  logic  [Lines-1:0]                             free_before_q;
+  logic  [Lines-1:0]                             room_before_q;
+  fill_t [Lines-1:0][    Frames-1:0]             behind;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_history
+    logic  [Frames-1:0] allocated;
+    logic               cut_now;
+    fill_t              used_beats;
+
+    assign allocated = allocate[l] ? Frames'(1) << place[l] : '0;
+    assign holder_place[l] = holder_play ? play_entry[l] : port_entry[l];
+    assign cut_now = holder && holder_line == 1'(l) && |u_arbiter.preempt;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_place
+      // Beats behind the write pointer from the place's first beat
+      assign behind[l][k] = write_pointer[l] - start[l][k];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arrived_q[l][k]    <= '0;
+          cut_before_q[l][k] <= 1'b0;
+        end else if (allocated[k]) begin
+          arrived_q[l][k]    <= held[l] & ~allocated;
+          cut_before_q[l][k] <= 1'b0;
+        end else begin
+          arrived_q[l][k] <= arrived_q[l][k] & ~allocated;
+          if (cut_now && holder_place[l] == EntryWidth'(k)) cut_before_q[l][k] <= 1'b1;
+        end
+      end
+    end
+
+    // The used beats run from the first beat of the oldest held frame to the latest beat written
+    always_comb begin
+      used_beats = '0;
+      for (int k = 0; k < Frames; k++) begin
+        if (held[l][k] && behind[l][k] > used_beats) used_beats = behind[l][k];
+      end
+    end
+
+    // A first beat sees a place free that was free in the cycle before, and the room in beats
+    // left after that cycle's write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_before_q[l] <= 1'b1;
+        room_before_q[l] <= 1'b1;
+      end else begin
+        free_before_q[l] <= |(~held[l] & ~allocated);
+        room_before_q[l] <= 32'(used_beats) + 32'(write[l]) + FrameBeats <= Depth;
+      end
+    end
   end
 
   // Follow the merged frames and the merged frame status
@@ -443,6 +506,33 @@ module kw_fv_arbiter
       .clk   (clk),
       .enable(rst_n),
       .holds (!(&take) && !(|take && |play_start) && !(&play_start))
+  );
+
+  // A frame is preempted at most once: a holder preempted before is never preempted again
+  kw_fv_assert preempted_once (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(|u_arbiter.preempt && cut_before_q[holder_line][holder_place[holder_line]]))
+  );
+
+  // A place is allocated only while it is free, and a first beat taken under the two-line rules
+  // gets a place when one was free in the cycle before, that is, released two edges or more
+  // before, and the beats left room for a frame of the longest size
+  logic [Lines-1:0] place_free;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_place_free
+    logic wants;
+
+    assign wants = line_beat[l].valid && line_beat[l].first && !line_beat[l].last &&
+        acfg.enable[l] && u_arbiter.dual[l];
+    assign place_free[l] = (!allocate[l] || !held[l][place[l]]) &&
+        (!(wants && free_before_q[l] && room_before_q[l]) || allocate[l]);
+  end
+
+  kw_fv_assert line_place_free (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&place_free)
   );
 
   // The merged beat is the beat of the line and source that the arbiter selects
@@ -598,26 +688,27 @@ module kw_fv_arbiter
   logic [Lines-1:0]             port_count;
   logic [Lines-1:0][Frames-1:0] entry_sizes;
   logic [Lines-1:0]             port_entry_kept;
-  logic [Lines-1:0]             ring;
+  logic [Lines-1:0]             places;
+  logic [Lines-1:0]             preempted_kept;
   logic [Lines-1:0]             sequence_reader;
   logic [Lines-1:0]             port_held_kept;
   logic [Lines-1:0]             abort_kept;
 
   for (genvar l = 0; l < Lines; l++) begin : g_invariant
-    index_t                 port_beats;
-    index_t                 port_written;
-    logic   [RingWidth-1:0] used_frames;
-    logic   [   Frames-1:0] in_ring;
-    logic   [          3:0] bytes_kept;
-    logic                   port_held;
-    logic                   armed;
+    index_t                          port_beats;
+    index_t                          port_written;
+    logic   [Frames-1:0][Frames-1:0] pair_kept;
+    logic   [Frames-1:0]             newest;
+    logic   [Frames-1:0]             mark_kept;
+    logic   [       3:0]             bytes_kept;
+    logic                            port_held;
+    logic                            armed;
 
-    assign port_held = u_arbiter.g_line[l].u_line.port_held_q;
+    assign port_held = port_holds[l];
     assign armed = u_arbiter.g_line[l].u_line.abort_armed_q;
 
     assign port_beats = port_index[l] >= IndexWidth'(2) ? IndexWidth'(2) : port_index[l];
     assign port_written = written[l][port_entry[l]];
-    assign used_frames = tail[l] - head[l];
 
     // The line plays exactly while the merge holder is its play, from a held entry in the
     // stream, and never past the beats written
@@ -639,24 +730,35 @@ module kw_fv_arbiter
     // later, and one known to have ended errored is in the stream, because a waiting one is
     // dropped at once
     for (genvar k = 0; k < Frames; k++) begin : g_entry
-      logic [EntryWidth-1:0] age;
-
       assign entry_sizes[l][k] =
-          (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats))) &&
+          (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats) &&
+                           (!overlong[l][k] || written[l][k] == IndexWidth'(FrameBeats)))) &&
           (!numbered[l][k] ||
            (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k])) &&
           !(held[l][k] && errored[l][k] && !stream[l][k]);
 
-      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
-      assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
+      // Of two held places exactly one arrived first, its first beat lies further behind the
+      // write pointer, and the line's order structure agrees
+      for (genvar m = 0; m < Frames; m++) begin : g_other
+        if (k == m) begin : g_same
+          assign pair_kept[k][m] = !arrived_q[l][k][k] && !older[l][k][k];
+        end else begin : g_pair
+          assign pair_kept[k][m] = !(held[l][k] && held[l][m]) ||
+              (arrived_q[l][k][m] != arrived_q[l][m][k] && older[l][k][m] == arrived_q[l][k][m] &&
+               (!arrived_q[l][k][m] || behind[l][m] > behind[l][k]));
+        end
+      end
+
+      assign newest[k] = EntryWidth'(k) == port_entry[l] || !held[l][k] ||
+          arrived_q[l][port_entry[l]][k];
+      assign mark_kept[k] = !held[l][k] || preempted[l][k] == cut_before_q[l][k];
     end
 
-    // The port follows its held frame, the newest in the ring, past the longest size, and a play
-    // is armed for a drop only on its first beat, while the port frame has every beat written and
+    // The port follows its held frame, the newest held, past the longest size, and a play is
+    // armed for a drop only on its first beat, while the port frame has every beat written and
     // goes on
     assign port_held_kept[l] = (!port_entry_valid[l] || port_held) &&
-        (!port_held || (in_frame[l] && held[l][port_entry[l]] &&
-                        port_entry[l] + 1'b1 == tail[l][EntryWidth-1:0] &&
+        (!port_held || (in_frame[l] && held[l][port_entry[l]] && &newest &&
                         (port_entry_valid[l] || overlong[l][port_entry[l]])));
     assign abort_kept[l] = !armed ||
         (play[l] && out_valid[l] && out_index[l] == '0 && port_entry_valid[l] &&
@@ -671,10 +773,26 @@ module kw_fv_arbiter
               port_index[l] == IndexWidth'(FrameBeats + 1) :
               port_written == port_index[l] && port_index[l] <= IndexWidth'(FrameBeats)));
 
-    // Held entries lie in the ring between head and tail, and the registered room for a frame
-    // holds unless a frame was allocated in the cycle before
-    assign ring[l] = used_frames <= RingWidth'(Frames) && &in_ring &&
-        (!space_ok[l] || used_frames < RingWidth'(Frames) || in_frame[l]);
+    // A held place in the stream is the place of the holder, unless the holder passed through and
+    // was judged, or it is the only held place, with the longest size written, after a cut there
+    logic [Frames-1:0] stream_owned;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_stream
+      assign stream_owned[k] = !(held[l][k] && stream[l][k]) ||
+          (holder && holder_line == 1'(l) && holder_place[l] == EntryWidth'(k) &&
+           (holder_play || !holder_judged)) ||
+          (port_holds[l] && port_entry[l] == EntryWidth'(k) && held[l] == Frames'(1) << k &&
+           written[l][k] == IndexWidth'(FrameBeats));
+    end
+
+    // Held places keep their arrival order, and the registered room names a free place unless a
+    // frame was allocated in the cycle before
+    assign places[l] = &pair_kept && &stream_owned &&
+        (!space_ok[l] || in_frame[l] || !held[l][place[l]]);
+
+    // The preempted bit of a held place is the harness's note, and a play keeps its frame's bit
+    assign preempted_kept[l] = &mark_kept &&
+        (!play[l] || play_preempted[l] == preempted[l][play_entry[l]]);
 
     // The sequence field reader keeps its bytes within 8 of the last one, and a complete number
     // not yet passed had its last byte in the beat before
@@ -703,16 +821,12 @@ module kw_fv_arbiter
   logic [Lines-1:0][Frames-1:0][Frames-1:0] ranges_apart;
 
   for (genvar l = 0; l < Lines; l++) begin : g_buffer
-    fill_t [    Frames-1:0] behind;
-    logic  [EntryWidth-1:0] entry;
+    logic [EntryWidth-1:0] entry;
 
     assign entry = port_entry[l];
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
       address_t offset;
-
-      // Beats behind the write pointer from the entry's first beat
-      assign behind[k] = write_pointer[l] - start[l][k];
 
       // A written beat of a held entry at the chosen address is the beat of its frame at its
       // offset
@@ -724,8 +838,9 @@ module kw_fv_arbiter
       // before the next one starts
       for (genvar m = 0; m < Frames; m++) begin : g_other
         assign ranges_apart[l][k][m] = k == m || !held[l][k] || !held[l][m] ||
-            (behind[k] != behind[m] &&
-             (behind[k] < behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][k])));
+            (behind[l][k] != behind[l][m] &&
+             (behind[l][k] < behind[l][m] ||
+              behind[l][k] - behind[l][m] >= FillWidth'(written[l][k])));
       end
     end
 
@@ -738,16 +853,16 @@ module kw_fv_arbiter
 
     for (genvar k = 0; k < Frames; k++) begin : g_room
       assign past[k] = !held[l][k] ||
-          (FillWidth'(written[l][k]) <= behind[k] && behind[k] <= FillWidth'(Depth));
+          (FillWidth'(written[l][k]) <= behind[l][k] && behind[l][k] <= FillWidth'(Depth));
       assign room[k] = EntryWidth'(k) == entry || !held[l][k] ||
-          32'(behind[k]) + FrameBeats - 32'(written[l][entry]) <= Depth;
-      assign frame_room[k] = !held[l][k] || 32'(behind[k]) + FrameBeats <= Depth;
+          32'(behind[l][k]) + FrameBeats - 32'(written[l][entry]) <= Depth;
+      assign frame_room[k] = !held[l][k] || 32'(behind[l][k]) + FrameBeats <= Depth;
     end
 
     assign writer_kept[l] = &past && (!space_ok[l] || in_frame[l] || &frame_room) &&
         (!port_entry_valid[l] ||
          (entry_frame_q[l][entry] == port_frame_q[l] &&
-          behind[entry] == FillWidth'(written[l][entry]) && (overlong[l][entry] || &room)));
+          behind[l][entry] == FillWidth'(written[l][entry]) && (overlong[l][entry] || &room)));
 
     // The player reads on from the entry's first beat, and its output beat is the beat at the
     // player's count
@@ -832,10 +947,16 @@ module kw_fv_arbiter
       .holds (&abort_kept)
   );
 
-  kw_fv_assert line_ring (
+  kw_fv_assert line_places (
       .clk   (clk),
       .enable(rst_n),
-      .holds (&ring)
+      .holds (&places)
+  );
+
+  kw_fv_assert line_preempted (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&preempted_kept)
   );
 
   kw_fv_assert line_sequence_reader (
@@ -846,8 +967,7 @@ module kw_fv_arbiter
 
   // The frames of one line enter the merged stream in the order in which they arrived. A first
   // beat at the port enters only while no frame of its line waits, and a play starts from the
-  // oldest waiting frame that is not dropped at that edge. The ring keeps the frames of a line in
-  // arrival order from its head.
+  // oldest waiting frame that is not dropped at that edge, by the harness's arrival order.
   logic [Lines-1:0] arrival_order;
 
   for (genvar l = 0; l < Lines; l++) begin : g_order
@@ -856,15 +976,11 @@ module kw_fv_arbiter
     logic [    Frames-1:0] older_waiting;
 
     assign chosen  = u_arbiter.g_line[l].u_line.wait_entry;
-    assign dropped = u_arbiter.g_line[l].u_line.release_entry;
+    assign dropped = released[l];
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
-      logic [EntryWidth-1:0] age;
-      logic [EntryWidth-1:0] chosen_age;
-
-      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
-      assign chosen_age = chosen - head[l][EntryWidth-1:0];
-      assign older_waiting[k] = held[l][k] && !stream[l][k] && !dropped[k] && age < chosen_age;
+      assign older_waiting[k] = EntryWidth'(k) != chosen && held[l][k] && !stream[l][k] &&
+          !dropped[k] && arrived_q[l][chosen][k];
     end
 
     assign arrival_order[l] = !(take[l] && |(held[l] & ~stream[l])) &&
@@ -892,6 +1008,24 @@ module kw_fv_arbiter
   assign sequence_behind = play[holder_line] ?
       play_count[holder_line] > sequence_index[holder_line][holder_entry] &&
       numbered[holder_line][holder_entry] : sequence_passed[holder_line];
+
+  // An unjudged two-line holder has its place held and in the stream. When it passes through,
+  // that is the place at the port, it has not been preempted before and no frame of its line
+  // waits. A single-line holder's line holds no place.
+  logic holder_place_held;
+
+  assign holder_place_held = held[holder_line][holder_place[holder_line]] &&
+      stream[holder_line][holder_place[holder_line]] &&
+      (holder_play ||
+       (port_holds[holder_line] && !cut_before_q[holder_line][holder_place[holder_line]]));
+
+  kw_fv_assert holder_place_kept (
+      .clk(clk),
+      .enable(rst_n),
+      .holds ((!(holder && !holder_single && !holder_judged) || holder_place_held) &&
+               !(holder && !holder_play && (held[holder_line] & ~stream[holder_line]) != '0) &&
+               !(holder && holder_single && held[holder_line] != '0))
+  );
 
   // A single-line frame is never played or judged
   kw_fv_assert holder_single_passes (
@@ -1006,6 +1140,22 @@ module kw_fv_arbiter
       .holds (u_arbiter.clear)
   );
 
+  // Reach a first beat of the leading line that meets the play of a frame preempted before and
+  // waits, where it would have preempted any other unjudged holder
+  logic [Lines-1:0] preempted_wait;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_preempted_wait
+    assign preempted_wait[l] = holder && holder_play && holder_line != 1'(l) && !holder_judged &&
+        cut_before_q[holder_line][holder_place[holder_line]] && u_arbiter.lead_q == 1'(l) &&
+        u_arbiter.dual[l] && u_arbiter.port_start[l] && !u_arbiter.waiting[l] && !take[l];
+  end
+
+  kw_fv_cover reach_preempted_wait (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|preempted_wait)
+  );
+
 `ifndef KW_FV_QUEUE
   // Reach the last beat of a played frame of the longest size that the buffer takes. With the
   // buffers of KW_FV_QUEUE that frame has 96 beats, which is past the depth of a cover run.
@@ -1024,17 +1174,32 @@ module kw_fv_arbiter
   frame_count_t [Lines-1:0] older_frame_q;
   frame_count_t [Lines-1:0] younger_frame_q;
   logic         [Lines-1:0] second_play;
+  logic         [Lines-1:0] place_reuse;
 
   for (genvar l = 0; l < Lines; l++) begin : g_pair
-    logic [EntryWidth-1:0] older;
-    logic [EntryWidth-1:0] younger;
+    logic [EntryWidth-1:0] older_place;
+    logic [EntryWidth-1:0] younger_place;
     logic                  played_first;
     logic                  played_last;
+    logic [    Frames-1:0] older_held;
 
-    assign older = head[l][EntryWidth-1:0];
-    assign younger = older + 1'b1;
-    assign two_waiting[l] = held[l][older] && !stream[l][older] &&
-        held[l][younger] && !stream[l][younger];
+    // Pick a waiting pair by the harness's arrival order
+    always_comb begin
+      two_waiting[l] = 1'b0;
+      older_place    = '0;
+      younger_place  = '0;
+      for (int k = 0; k < Frames; k++) begin
+        for (int m = 0; m < Frames; m++) begin
+          if (k != m && held[l][k] && !stream[l][k] && held[l][m] && !stream[l][m] &&
+              arrived_q[l][m][k]) begin
+            two_waiting[l] = 1'b1;
+            older_place    = EntryWidth'(k);
+            younger_place  = EntryWidth'(m);
+          end
+        end
+      end
+    end
+
     assign played_first = merged_first && merged_play && merged_line == 1'(l);
     assign played_last = merged_beat.valid && merged_beat.last && merged_play &&
         merged_line == 1'(l);
@@ -1050,12 +1215,19 @@ module kw_fv_arbiter
       end else if (two_waiting[l]) begin
         pair_q[l]          <= 1'b1;
         older_played_q[l]  <= 1'b0;
-        older_frame_q[l]   <= entry_frame_q[l][older];
-        younger_frame_q[l] <= entry_frame_q[l][younger];
+        older_frame_q[l]   <= entry_frame_q[l][older_place];
+        younger_frame_q[l] <= entry_frame_q[l][younger_place];
       end else if (pair_q[l] && played_last && played_frame[l] == older_frame_q[l]) begin
         older_played_q[l] <= 1'b1;
       end
     end
+
+    // A place whose last frame arrived after a frame that is still held is allocated again
+    for (genvar m = 0; m < Frames; m++) begin : g_held
+      assign older_held[m] = EntryWidth'(m) != place[l] && held[l][m] && arrived_q[l][place[l]][m];
+    end
+
+    assign place_reuse[l] = allocate[l] && |older_held;
   end
 
   kw_fv_cover reach_two_waiting (
@@ -1068,6 +1240,12 @@ module kw_fv_arbiter
       .clk   (clk),
       .enable(rst_n),
       .holds (|second_play)
+  );
+
+  kw_fv_cover reach_place_reuse (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|place_reuse)
   );
 `endif
 

@@ -7,7 +7,6 @@ module kw_props_arbiter
     localparam int unsigned NumberWidth = 32,
     localparam int unsigned Frames = CFG.line_buffer_frames,
     localparam int unsigned EntryWidth = kw_idx_w(Frames),
-    localparam int unsigned RingWidth = EntryWidth + 1,
     localparam int unsigned IndexWidth = 7,
     localparam int unsigned RelativeWidth = 10,
     localparam int unsigned Window = CFG.sequence_window,
@@ -27,6 +26,9 @@ module kw_props_arbiter
     play_beat,
     take,
     play_start,
+    preempt,
+    dual,
+    enable,
     tag,
     frame_tag,
     holder,
@@ -55,12 +57,12 @@ module kw_props_arbiter
     clear_channel,
     clear_number,
     allocate,
-    tail_entry,
-    head,
-    tail,
+    place,
     space_ok,
     held,
     stream,
+    preempted,
+    older,
     written,
     numbered,
     overlong,
@@ -73,6 +75,7 @@ module kw_props_arbiter
     port_index,
     play,
     play_entry,
+    play_preempted,
     play_count,
     out_valid,
     out_index,
@@ -134,6 +137,9 @@ module kw_props_arbiter
   input beat_t [Lines-1:0] play_beat;
   input logic [Lines-1:0] take;
   input logic [Lines-1:0] play_start;
+  input logic preempt;
+  input logic [Lines-1:0] dual;
+  input logic [Lines-1:0] enable;
   input logic [TagWidth-1:0] tag;
   input logic [TagWidth-1:0] frame_tag;
   input logic holder;
@@ -164,14 +170,14 @@ module kw_props_arbiter
   input logic [FilterIndexWidth-1:0] clear_channel;
   input logic [NumberWidth-1:0] clear_number;
 
-  // Line units: buffer ring, frame at the port, player and sequence field reader
+  // Line units: frame places, buffer, frame at the port, player and sequence field reader
   input logic [Lines-1:0] allocate;
-  input logic [Lines-1:0][EntryWidth-1:0] tail_entry;
-  input logic [Lines-1:0][RingWidth-1:0] head;
-  input logic [Lines-1:0][RingWidth-1:0] tail;
+  input logic [Lines-1:0][EntryWidth-1:0] place;
   input logic [Lines-1:0] space_ok;
   input logic [Lines-1:0][Frames-1:0] held;
   input logic [Lines-1:0][Frames-1:0] stream;
+  input logic [Lines-1:0][Frames-1:0] preempted;
+  input logic [Lines-1:0][Frames-1:0][Frames-1:0] older;
   input index_t [Lines-1:0][Frames-1:0] written;
   input logic [Lines-1:0][Frames-1:0] numbered;
   input logic [Lines-1:0][Frames-1:0] overlong;
@@ -184,6 +190,7 @@ module kw_props_arbiter
   input index_t [Lines-1:0] port_index;
   input logic [Lines-1:0] play;
   input logic [Lines-1:0][EntryWidth-1:0] play_entry;
+  input logic [Lines-1:0] play_preempted;
   input index_t [Lines-1:0] play_count;
   input logic [Lines-1:0] out_valid;
   input index_t [Lines-1:0] out_index;
@@ -331,7 +338,7 @@ module kw_props_arbiter
       end else begin
         port_frame_q[l] <= port_frame[l];
         if (line_beat[l].valid) port_beat_q[l] <= port_beat[l] + 1'b1;
-        if (allocate[l]) entry_frame_q[l][tail_entry[l]] <= port_frame[l];
+        if (allocate[l]) entry_frame_q[l][place[l]] <= port_frame[l];
       end
     end
 
@@ -344,6 +351,60 @@ module kw_props_arbiter
       if (read[l]) begin
         played_frame_q[l] <= shadow_frame_q[l][read_address[l]];
         played_beat_q[l]  <= shadow_beat_q[l][read_address[l]];
+      end
+    end
+  end
+
+  // Note by place which held frames of a line arrived before which, and which frames were
+  // preempted, both from the allocations and preemptions that the arbiter makes
+  logic  [Lines-1:0][    Frames-1:0][Frames-1:0] arrived_q;
+  logic  [Lines-1:0][    Frames-1:0]             cut_before_q;
+  logic  [Lines-1:0][EntryWidth-1:0]             holder_place;
+  logic  [Lines-1:0]                             free_before_q;
+  logic  [Lines-1:0]                             room_before_q;
+  fill_t [Lines-1:0][    Frames-1:0]             behind;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_history
+    logic  [Frames-1:0] allocated;
+    logic               cut_now;
+    fill_t              used_beats;
+
+    assign allocated = allocate[l] ? Frames'(1) << place[l] : '0;
+    assign holder_place[l] = holder_play ? play_entry[l] : port_entry[l];
+    assign cut_now = holder && holder_line == 1'(l) && preempt;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_place
+      assign behind[l][k] = write_pointer[l] - start[l][k];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arrived_q[l][k]    <= '0;
+          cut_before_q[l][k] <= 1'b0;
+        end else if (allocated[k]) begin
+          arrived_q[l][k]    <= held[l] & ~allocated;
+          cut_before_q[l][k] <= 1'b0;
+        end else begin
+          arrived_q[l][k] <= arrived_q[l][k] & ~allocated;
+          if (cut_now && holder_place[l] == EntryWidth'(k)) cut_before_q[l][k] <= 1'b1;
+        end
+      end
+    end
+
+    // The used beats run from the first beat of the oldest held frame to the latest beat written
+    always_comb begin
+      used_beats = '0;
+      for (int k = 0; k < Frames; k++) begin
+        if (held[l][k] && behind[l][k] > used_beats) used_beats = behind[l][k];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_before_q[l] <= 1'b1;
+        room_before_q[l] <= 1'b1;
+      end else begin
+        free_before_q[l] <= |(~held[l] & ~allocated);
+        room_before_q[l] <= 32'(used_beats) + 32'(write[l]) + FrameBeats <= Depth;
       end
     end
   end
@@ -403,6 +464,31 @@ module kw_props_arbiter
   assert property (@(posedge clk) disable iff (!rst_n)
       !(&take) && !(|take && |play_start) && !(&play_start))
   else $error("kw_props_arbiter: two frames enter the merged stream at one edge");
+
+  // A frame is preempted at most once: a holder preempted before is never preempted again
+  a_preempted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preempt |-> !cut_before_q[holder_line][holder_place[holder_line]])
+  else $error("kw_props_arbiter: line %0d frame preempted a second time", holder_line);
+
+  // A place is allocated only while it is free, and a first beat taken under the two-line rules
+  // gets a place when one was free in the cycle before and the beats left room for a frame of the
+  // longest size
+  for (genvar l = 0; l < Lines; l++) begin : g_place_free
+    logic wants;
+
+    assign wants = line_beat[l].valid && line_beat[l].first && !line_beat[l].last && enable[l] &&
+        dual[l];
+
+    a_line_place_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!allocate[l] || !held[l][place[l]]) &&
+        (!(wants && free_before_q[l] && room_before_q[l]) || allocate[l]))
+    else
+      $error(
+          "kw_props_arbiter: line %0d place %0d allocated while held, or none given", l, place[l]
+      );
+  end
 
   // The merged beat is the beat of the line and source that the arbiter names
   beat_t named_beat;
@@ -528,14 +614,14 @@ module kw_props_arbiter
   // Invariants of the arbiter proof's induction, by line
   for (genvar l = 0; l < Lines; l++) begin : g_invariant
     logic   [IndexWidth-1:0] port_beats;
-    logic   [ RingWidth-1:0] used_frames;
-    logic   [    Frames-1:0] in_ring;
+    logic   [    Frames-1:0] port_newest;
+    logic   [    Frames-1:0] in_stream;
     logic   [           3:0] bytes_ok;
     index_t                  port_written;
 
     assign port_beats   = port_index[l] >= IndexWidth'(2) ? IndexWidth'(2) : port_index[l];
-    assign used_frames  = tail[l] - head[l];
     assign port_written = written[l][port_entry[l]];
+    assign in_stream    = held[l] & stream[l];
 
     a_line_player_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -562,21 +648,57 @@ module kw_props_arbiter
     else $error("kw_props_arbiter: line %0d port beat count or payload start differs", l);
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
-      logic [EntryWidth-1:0] age;
-
-      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
-      assign in_ring[k] = !held[l][k] || RingWidth'(age) < used_frames;
+      assign port_newest[k] = EntryWidth'(k) == port_entry[l] || !held[l][k] ||
+          arrived_q[l][port_entry[l]][k];
 
       // An entry known to have ended errored is in the stream, because a waiting one is dropped
       // at once
       a_line_entry_sizes :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats))) &&
+          (!held[l][k] || (written[l][k] != '0 && written[l][k] <= IndexWidth'(FrameBeats) &&
+                           (!overlong[l][k] || written[l][k] == IndexWidth'(FrameBeats)))) &&
           (!numbered[l][k] ||
            (sequence_index[l][k] >= IndexWidth'(3) && sequence_index[l][k] <= written[l][k])) &&
           !(held[l][k] && errored[l][k] && !stream[l][k]))
       else $error("kw_props_arbiter: line %0d entry %0d size, sequence or error wrong", l, k);
+
+      // Of two held places exactly one arrived first, its first beat lies further behind the
+      // write pointer, and the line's order structure agrees. A held place in the stream is the
+      // place of the holder, unless the holder passed through and was judged, or it is the only
+      // held place, with the longest size written, after a cut there.
+      for (genvar m = 0; m < Frames; m++) begin : g_other
+        if (k != m) begin : g_pair
+          a_line_places :
+          assert property (@(posedge clk) disable iff (!rst_n) held[l][k] && held[l][m] |->
+              arrived_q[l][k][m] != arrived_q[l][m][k] && older[l][k][m] == arrived_q[l][k][m] &&
+              (!arrived_q[l][k][m] || behind[l][m] > behind[l][k]))
+          else
+            $error("kw_props_arbiter: line %0d places %0d and %0d out of arrival order", l, k, m);
+        end
+      end
+
+      a_line_places :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !arrived_q[l][k][k] && !older[l][k][k] &&
+          (!(held[l][k] && stream[l][k]) ||
+           (holder && holder_line == 1'(l) && holder_place[l] == EntryWidth'(k) &&
+            (holder_play || !holder_judged)) ||
+           (port_held[l] && port_entry[l] == EntryWidth'(k) && held[l] == Frames'(1) << k &&
+            written[l][k] == IndexWidth'(FrameBeats))))
+      else $error("kw_props_arbiter: line %0d place %0d out of order or in the stream alone", l, k);
+
+      // The preempted bit of a held place is the note of its preemption
+      a_line_preempted :
+      assert property (@(posedge clk) disable iff (!rst_n) held[l][k] |->
+          preempted[l][k] == cut_before_q[l][k])
+      else $error("kw_props_arbiter: line %0d place %0d preempted bit differs", l, k);
     end
+
+    // A play keeps the preempted bit of its frame
+    a_line_preempted :
+    assert property (@(posedge clk) disable iff (!rst_n) play[l] |->
+        play_preempted[l] == preempted[l][play_entry[l]])
+    else $error("kw_props_arbiter: line %0d play lost the preempted bit of its frame", l);
 
     a_line_port_entry :
     assert property (@(posedge clk) disable iff (!rst_n) port_entry_valid[l] |->
@@ -587,14 +709,13 @@ module kw_props_arbiter
              port_written == port_index[l] && port_index[l] <= IndexWidth'(FrameBeats)))
     else $error("kw_props_arbiter: line %0d entry of the port frame out of step", l);
 
-    // The port follows its held frame, the newest in the ring, past the longest size, and a play
-    // is armed for a drop only on its first beat, while the port frame has every beat written and
+    // The port follows its held frame, the newest held, past the longest size, and a play is
+    // armed for a drop only on its first beat, while the port frame has every beat written and
     // goes on
     a_line_port_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         (!port_entry_valid[l] || port_held[l]) &&
-        (!port_held[l] || (in_frame[l] && held[l][port_entry[l]] &&
-                           port_entry[l] + 1'b1 == tail[l][EntryWidth-1:0] &&
+        (!port_held[l] || (in_frame[l] && held[l][port_entry[l]] && &port_newest &&
                            (port_entry_valid[l] || overlong[l][port_entry[l]]))))
     else $error("kw_props_arbiter: line %0d port frame lost its held entry", l);
 
@@ -605,11 +726,13 @@ module kw_props_arbiter
         !overlong[l][port_entry[l]])
     else $error("kw_props_arbiter: line %0d armed a play drop outside its first beat", l);
 
-    a_line_ring :
+    // At most one held place is in the stream, and the registered room names a free place unless
+    // a frame was allocated in the cycle before
+    a_line_places :
     assert property (@(posedge clk) disable iff (!rst_n)
-        used_frames <= RingWidth'(Frames) && &in_ring &&
-        (!space_ok[l] || used_frames < RingWidth'(Frames) || in_frame[l]))
-    else $error("kw_props_arbiter: line %0d held entry outside the ring", l);
+        (in_stream & (in_stream - 1'b1)) == '0 &&
+        (!space_ok[l] || in_frame[l] || !held[l][place[l]]))
+    else $error("kw_props_arbiter: line %0d room names held place %0d", l, place[l]);
 
     for (genvar j = 0; j < 4; j++) begin : g_byte
       relative_t offset_gap;
@@ -638,12 +761,8 @@ module kw_props_arbiter
     logic [Frames-1:0] older_waiting;
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
-      logic [EntryWidth-1:0] age;
-      logic [EntryWidth-1:0] chosen_age;
-
-      assign age = EntryWidth'(k) - head[l][EntryWidth-1:0];
-      assign chosen_age = wait_entry[l] - head[l][EntryWidth-1:0];
-      assign older_waiting[k] = held[l][k] && !stream[l][k] && !dropped[l][k] && age < chosen_age;
+      assign older_waiting[k] = EntryWidth'(k) != wait_entry[l] && held[l][k] && !stream[l][k] &&
+          !dropped[l][k] && arrived_q[l][wait_entry[l]][k];
     end
 
     a_line_arrival_order :
@@ -654,23 +773,21 @@ module kw_props_arbiter
 
   // Invariants of the arbiter proof's induction, for the buffers
   for (genvar l = 0; l < Lines; l++) begin : g_buffer
-    fill_t [    Frames-1:0] behind;
-    logic  [EntryWidth-1:0] entry;
-    logic  [EntryWidth-1:0] played;
-    logic  [    Frames-1:0] past;
-    logic  [    Frames-1:0] room;
-    logic  [    Frames-1:0] frame_room;
+    logic [EntryWidth-1:0] entry;
+    logic [EntryWidth-1:0] played;
+    logic [    Frames-1:0] past;
+    logic [    Frames-1:0] room;
+    logic [    Frames-1:0] frame_room;
 
     assign entry  = port_entry[l];
     assign played = play_entry[l];
 
     for (genvar k = 0; k < Frames; k++) begin : g_entry
-      assign behind[k] = write_pointer[l] - start[l][k];
       assign past[k] = !held[l][k] ||
-          (FillWidth'(written[l][k]) <= behind[k] && behind[k] <= FillWidth'(Depth));
+          (FillWidth'(written[l][k]) <= behind[l][k] && behind[l][k] <= FillWidth'(Depth));
       assign room[k] = EntryWidth'(k) == entry || !held[l][k] ||
-          32'(behind[k]) + FrameBeats - 32'(written[l][entry]) <= Depth;
-      assign frame_room[k] = !held[l][k] || 32'(behind[k]) + FrameBeats <= Depth;
+          32'(behind[l][k]) + FrameBeats - 32'(written[l][entry]) <= Depth;
+      assign frame_room[k] = !held[l][k] || 32'(behind[l][k]) + FrameBeats <= Depth;
 
       // Every written beat of a held entry is the beat of its frame at its offset
       for (genvar a = 0; a < Depth; a++) begin : g_address
@@ -698,8 +815,9 @@ module kw_props_arbiter
         if (k != m) begin : g_pair
           a_line_buffer_ranges :
           assert property (@(posedge clk) disable iff (!rst_n) held[l][k] && held[l][m] |->
-              behind[k] != behind[m] &&
-              (behind[k] < behind[m] || behind[k] - behind[m] >= FillWidth'(written[l][k])))
+              behind[l][k] != behind[l][m] &&
+              (behind[l][k] < behind[l][m] ||
+               behind[l][k] - behind[l][m] >= FillWidth'(written[l][k])))
           else $error("kw_props_arbiter: line %0d entries %0d and %0d overlap", l, k, m);
         end
       end
@@ -710,7 +828,7 @@ module kw_props_arbiter
         &past && (!space_ok[l] || in_frame[l] || &frame_room) &&
         (!port_entry_valid[l] ||
          (entry_frame_q[l][entry] == port_frame_q[l] &&
-          behind[entry] == FillWidth'(written[l][entry]) && (overlong[l][entry] || &room))))
+          behind[l][entry] == FillWidth'(written[l][entry]) && (overlong[l][entry] || &room))))
     else $error("kw_props_arbiter: line %0d write pointer out of step or without room", l);
 
     a_line_buffer_reader :
@@ -743,6 +861,20 @@ module kw_props_arbiter
   assign status_expected = (holder && holder_single && !status_start) ||
       (holder && !holder_single && holder_judged && !dual_start) ||
       (status_finish && !status_start);
+
+  // An unjudged two-line holder has its place held and in the stream. When it passes through,
+  // that is the place at the port, it has not been preempted before and no frame of its line
+  // waits. A single-line holder's line holds no place.
+  a_holder_place_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(holder && !holder_single && !holder_judged) ||
+       (held[holder_line][holder_place[holder_line]] &&
+        stream[holder_line][holder_place[holder_line]] &&
+        (holder_play ||
+         (port_held[holder_line] && !cut_before_q[holder_line][holder_place[holder_line]])))) &&
+      !(holder && !holder_play && (held[holder_line] & ~stream[holder_line]) != '0) &&
+      !(holder && holder_single && held[holder_line] != '0))
+  else $error("kw_props_arbiter: line %0d holder without its place", holder_line);
 
   a_holder_single_passes :
   assert property (@(posedge clk) disable iff (!rst_n) holder && holder_single |->
@@ -948,6 +1080,9 @@ bind kw_arbiter kw_props_arbiter #(
     .play_beat(play_beat),
     .take(take),
     .play_start(play_start),
+    .preempt(|preempt),
+    .dual(dual),
+    .enable(acfg_i.enable),
     .tag(tag_q),
     .frame_tag(frame_tag_q),
     .holder(holder_q),
@@ -976,12 +1111,12 @@ bind kw_arbiter kw_props_arbiter #(
     .clear_channel(judged_channel_q),
     .clear_number(judged_number_q),
     .allocate({g_line[1].u_line.allocate, g_line[0].u_line.allocate}),
-    .tail_entry({g_line[1].u_line.tail_entry, g_line[0].u_line.tail_entry}),
-    .head({g_line[1].u_line.head_q, g_line[0].u_line.head_q}),
-    .tail({g_line[1].u_line.tail_q, g_line[0].u_line.tail_q}),
+    .place({g_line[1].u_line.free_entry_q, g_line[0].u_line.free_entry_q}),
     .space_ok(space_ok),
     .held({g_line[1].u_line.held_q, g_line[0].u_line.held_q}),
     .stream({g_line[1].u_line.stream_q, g_line[0].u_line.stream_q}),
+    .preempted({g_line[1].u_line.preempted_q, g_line[0].u_line.preempted_q}),
+    .older({g_line[1].u_line.older_q, g_line[0].u_line.older_q}),
     .written({g_line[1].u_line.written_q, g_line[0].u_line.written_q}),
     .numbered({g_line[1].u_line.numbered_q, g_line[0].u_line.numbered_q}),
     .overlong({g_line[1].u_line.overlong_q, g_line[0].u_line.overlong_q}),
@@ -994,6 +1129,7 @@ bind kw_arbiter kw_props_arbiter #(
     .port_index({g_line[1].u_line.port_index_q, g_line[0].u_line.port_index_q}),
     .play({g_line[1].u_line.play_q, g_line[0].u_line.play_q}),
     .play_entry({g_line[1].u_line.play_entry_q, g_line[0].u_line.play_entry_q}),
+    .play_preempted({g_line[1].u_line.play_preempted_q, g_line[0].u_line.play_preempted_q}),
     .play_count({g_line[1].u_line.play_count_q, g_line[0].u_line.play_count_q}),
     .out_valid({g_line[1].u_line.out_valid_q, g_line[0].u_line.out_valid_q}),
     .out_index({g_line[1].u_line.out_index_q, g_line[0].u_line.out_index_q}),

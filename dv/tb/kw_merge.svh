@@ -66,6 +66,8 @@ class kw_merge_frame;
   longint            pass_start;
   bit                delayed;
   int unsigned       cuts;
+  // Preempted once, counted or not, so never preempted again
+  bit                preempted;
   int unsigned       passes;
   // Merged edge of every beat of the latest pass, -1 for a beat that has not entered
   longint            merged[$];
@@ -505,7 +507,8 @@ class kw_merge;
     end
   endfunction
 
-  // Ring occupancy of a line at a first beat: frames from the oldest one still held to the latest
+  // Occupancy of a line at a first beat: the frames still held, and the ring of beats from the
+  // oldest of them to the latest beat written, released frames in between included
   function void occupancy(int unsigned line, bit late, output int unsigned frame_count,
                           output int unsigned beat_count);
     bit counting;
@@ -530,10 +533,11 @@ class kw_merge;
       if (frame.release_low < 0) kept = 1;
       else if (late) kept = now < frame.release_high + 2;
       else kept = now <= frame.release_low;
-      if (kept) counting = 1;
-      if (!counting) continue;
-      frame_count++;
-      beat_count += frame.written_beats(frame_beats, late);
+      if (kept) begin
+        counting = 1;
+        frame_count++;
+      end
+      if (counting) beat_count += frame.written_beats(frame_beats, late);
     end
   endfunction
 
@@ -1003,10 +1007,11 @@ class kw_merge;
         take_stream(frame, MERGE_PASSING);
       end else if (holder != null && frame.dual && frame.beats() > 1 && frame.line == 32'(lead) &&
                    !line_waits(frame.line) &&
-                   holder.line != frame.line && holder.dual && !holder_judged()) begin
+                   holder.line != frame.line && holder.dual && !holder.preempted && !holder_judged()) begin
         kw_merge_frame cut;
 
         cut = holder;
+        cut.preempted = 1;
         if (cut.merged[0] >= 0) begin
           close_pass(now - 1);
           cut.cuts++;

@@ -1165,7 +1165,10 @@ class tb_case;
         $display("[tb_arbiter] %s: B's copy of w started %0d times, cut %0d times, accepted %b, wait %0d; B's copy of w + 4 accepted %b; LINE_OVERFLOW_B %0d",
                  name, starved.passes, starved.cuts, starved.accepted(), starved.wait_of(0),
                  fifth.accepted(), b[MERGE_OVERFLOWS]);
-        reached = starved.cuts > 0 && starved.accepted();
+        // Preempted once by A's 4-beat frame, then played G edges after its last beat, unpreempted.
+        // Every place of line B is free again in time for B's copy of w + 4.
+        reached = starved.cuts == 1 && starved.accepted() && starved.wait_of(0) <= 8 &&
+            fifth.accepted() && b[MERGE_OVERFLOWS] == 0;
       end
       CaseNoChannelPlay: begin
         int unsigned entered[$];

@@ -1347,10 +1347,8 @@ every assumption above are also written as a concurrent SVA property (``a_`` and
 assumption that shadow writes avoid open messages is ``a_shadow_write_idle_copy`` there.
 
 The table below and the table of the arbiter proofs come from one ``make formal FORMAL_JOBS=3`` on
-this RTL, on an 8-core machine shared with the detailed route of a layout (4 threads) and a
-Verilator build. It proved all 174 properties and reached all 33 cover points in 141 s. The proofs
-of commit 18ae567, without ``arbiter_queue`` and ``line_arrival_order``, took 128 s in the run
-right after it, beside the same jobs.
+this RTL, on an 8-core machine shared with other jobs. It proved all 182 properties and reached all
+36 cover points in 164 s.
 
 .. list-table:: Results of ``make formal`` with three jobs on a shared machine
    :header-rows: 1
@@ -1360,42 +1358,42 @@ right after it, beside the same jobs.
      - Time (prove, cover)
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 20 s, 34 s
+     - 22 s, 38 s
    * - ``messages``
      - 20 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 20 s, 39 s
+     - 22 s, 48 s
    * - ``pipeline``
      - 18 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
        reached
-     - 20 s, 46 s
+     - 22 s, 51 s
    * - ``context``
      - 12 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 19 s, 31 s
+     - 24 s, 36 s
    * - ``link``
      - 29 properties proved (k-induction, depth 12), 3 cover points reached
-     - 25 s, 45 s
+     - 27 s, 55 s
 
 Line arbiter proofs
 ~~~~~~~~~~~~~~~~~~~
 
-Three more proofs cover ``kw_arbiter`` at the proof build, where a channel's window has W = 8
-marks, each line buffer has 2 entries and the filter has one entry, so there is one channel. All
-three are k-inductions from reset, not bounded proofs: a property that they prove holds on runs of
-any length under their assumptions. Their harnesses instantiate the unit instead of binding into
-``kw_top``. As in the other proofs, ``rst_n`` is low in the first cycle and free afterwards, and
-the settings from ``kw_csr`` (line enables, sequence field, resync) are free at every edge.
+Three more proofs cover ``kw_arbiter`` at the proof build, where a channel's window has W = 8 marks,
+each line buffer has 2 frame places and the filter has one entry, so there is one channel. All three
+are k-inductions from reset, not bounded proofs: a property that they prove holds on runs of any
+length under their assumptions. Their harnesses instantiate the unit instead of binding into
+``kw_top``. As in the other proofs, ``rst_n`` is low in the first cycle and free afterwards, and the
+settings from ``kw_csr`` (line enables, sequence field, resync) are free at every edge.
 
-A frame is given an entry at its first beat only when its buffer has room for a frame of the
-longest size, which is 96 beats or the whole buffer if that is smaller. Buffer sizes are powers of
-two. With the 32 beats of the proof build, ``arbiter`` therefore holds one frame per line at a
-time, and its longest frame has 32 beats. ``arbiter_queue`` runs the same harness and properties
-with buffers of 128 beats, the smallest size in which a second frame finds room behind a waiting
-one, and there the longest frame has 96 beats as in the shipped build. The second frame is taken
-while the frames held before it use at most 32 beats. The harness selects this build with the
-define ``KW_FV_QUEUE``, and ``run_proofs.py`` reads a harness's properties and cover points with
-the ``ifdef`` branches that the ``-D`` defines of the ``.sby`` file select.
+A frame is given a place at its first beat only when a place is free and its buffer has room for a
+frame of the longest size, which is 96 beats or the whole buffer if that is smaller. Buffer sizes
+are powers of two. With the 32 beats of the proof build, ``arbiter`` therefore holds one frame per
+line at a time, and its longest frame has 32 beats. ``arbiter_queue`` runs the same harness and
+properties with buffers of 128 beats, the smallest size in which a second frame finds room behind a
+waiting one, and there the longest frame has 96 beats as in the shipped build. The second frame is
+taken while the frames held before it use at most 32 beats. The harness selects this build with the
+define ``KW_FV_QUEUE``, and ``run_proofs.py`` reads a harness's properties and cover points with the
+``ifdef`` branches that the ``-D`` defines of the ``.sby`` file select.
 
 ``arbiter_window`` keeps ``kw_arbiter_window`` alone, with every input free within the
 assumptions below. Its harness chooses one channel and one 32-bit number at the first step and
@@ -1413,12 +1411,16 @@ behaviour, so the proofs hold for any lead, any choice between waiting frames of
 any drop of a waiting copy as already received. The one constraint on the freed verdicts, exactly
 one verdict for each judged sequence beat, is proved by ``arbiter_window``. The harness numbers the
 frames at each port by their first beats and the beats of each frame from 0, and notes which frame
-each buffer entry was allocated to. One buffer address, chosen at the first step, keeps the frame
+each frame place was allocated to. One buffer address, chosen at the first step, keeps the frame
 and beat written to it, so a beat played from that address is named by what was written there. A
-beat played from any other address is named by its player's entry and count, and is checked in the
+beat played from any other address is named by its player's place and count, and is checked in the
 runs where its address is the chosen one. Every merged beat thus has a line, a frame of that line
-and a beat number. The tables below name ``arbiter`` for the properties, assumptions and invariants
-of this harness, and ``arbiter_queue`` proves each of them too, at its own build.
+and a beat number. The harness also notes, for each line, which held places arrived before which
+(set at each allocation from the places held then) and which frames were preempted (set when the
+holder's place is preempted, cleared when the place is allocated again). The properties read these
+notes, not the age matrix and the preempted bits of ``kw_arbiter_line``, and invariants tie the two
+together. The tables below name ``arbiter`` for the properties, assumptions and invariants of this
+harness, and ``arbiter_queue`` proves each of them too, at its own build.
 
 .. list-table::
    :header-rows: 1
@@ -1436,6 +1438,16 @@ of this harness, and ``arbiter_queue`` proves each of them too, at its own build
    * - ``merged_one_start``
      - arbiter
      - at most one frame enters the merged stream at an edge, by pass-through, preemption or play
+   * - ``preempted_once``
+     - arbiter
+     - a frame is preempted at most once: a holder whose frame was preempted before is never
+       preempted
+   * - ``line_place_free``
+     - arbiter
+     - a place is allocated only while it is free, and a first beat taken under the two-line rules
+       gets a place when, in the cycle before, a place was free (released two edges or more before
+       the first beat) and the used beats, from the first beat of the oldest held frame to the
+       latest beat written, left room for a frame of the longest size
    * - ``merged_beat_named``
      - arbiter
      - a merged beat is the beat (data, first and last flags) of the port or player that the
@@ -1463,13 +1475,17 @@ of this harness, and ``arbiter_queue`` proves each of them too, at its own build
      - arbiter
      - the frames of one line enter the merged stream in the order in which they arrived: a first
        beat at the port enters only while no frame of its line waits, and a play starts from the
-       oldest waiting frame of its line that is not dropped at that edge
+       oldest waiting frame of its line that is not dropped at that edge, by the harness's
+       arrival notes
 
 Together, ``merged_one_start``, ``merged_beat_named``, ``merged_beat_in_frame`` and the status
 properties state that the merged stream never takes beats of two frames in one cycle, and that a
-merged frame carries the beats of one frame of one line, in order, each once. The ring of a line
-gives its entries in arrival order from the head (``line_ring``), so ``line_arrival_order`` reads
-the age of a waiting frame from its place in the ring.
+merged frame carries the beats of one frame of one line, in order, each once. Places are given back
+in any order, so ``line_arrival_order`` reads the age of a waiting frame from the harness's arrival
+notes, and ``line_places`` shows that the line's age matrix agrees with them.
+``line_place_free`` states the timing of a free place as far as the registered state shows it: a
+place released at edge r is seen by a first beat at r + 2 or later and never at r, and the choice
+at r + 1 is left free.
 
 ``arbiter_window`` assumes the following of the inputs that ``kw_arbiter`` drives, and
 ``arbiter`` proves each assumption.
@@ -1516,30 +1532,43 @@ The inductions need the invariants below. Each is proved with the properties tha
        clear never reaches the mark of another number
    * - ``line_player_holds``, ``line_player_entry``, ``line_player_count``
      - arbiter
-     - a line plays exactly while the merge holder is its play, from a held entry in the stream,
+     - a line plays exactly while the merge holder is its play, from a held place in the stream,
        and never past the beats written
    * - ``line_port_count``, ``line_port_entry``, ``line_entry_sizes``
      - arbiter
      - each line counts the beats of the frame at its port as the harness does, writes them into
-       its entry up to the longest size, and notes a sequence beat at beat 3 or later, and a held
-       entry known to have ended errored is in the stream
+       its place up to the longest size, and notes a sequence beat at beat 3 or later, a place past
+       the longest size has all of it written, and a held place known to have ended errored is in
+       the stream
    * - ``line_port_held``, ``line_abort_armed``
      - arbiter
-     - the line follows the held frame at its port, whose entry is the newest in the ring, to its
-       last beat, also past the longest size, and a play is armed to be dropped only at its first
-       beat, while the frame at the port has the longest size written and goes on
-   * - ``line_ring``
+     - the line follows the held frame at its port, the newest held frame, to its last beat, also
+       past the longest size, and a play is armed to be dropped only at its first beat, while the
+       frame at the port has the longest size written and goes on
+   * - ``line_places``
      - arbiter
-     - held entries lie in the ring between head and tail, and the registered room for a frame
-       holds unless a frame was allocated in the cycle before
+     - of two held places exactly one arrived first, its first beat lies further behind the write
+       pointer, and the age matrix agrees. A held place in the stream is the holder's, unless the
+       holder passed through and was judged, or it is the line's only held place after a cut at the
+       longest size. The registered room names a free place unless a frame was allocated in the
+       cycle before.
+   * - ``line_preempted``
+     - arbiter
+     - the preempted bit of a held place is the harness's note for its frame, and a play keeps the
+       bit of the frame it plays
+   * - ``holder_place_kept``
+     - arbiter
+     - an unjudged two-line holder has its place held and in the stream. When it passes through,
+       that is the place at the port, it was never preempted and no frame of its line waits. The
+       line of a single-line holder holds no place.
    * - ``line_buffer_shadow``, ``line_buffer_ranges``
      - arbiter
-     - every written beat of a held entry is the beat of its frame at its offset, and held entries
+     - every written beat of a held place is the beat of its frame at its offset, and held places
        lie one after the other behind the write pointer
    * - ``line_buffer_writer``, ``line_buffer_reader``
      - arbiter
      - the write pointer follows the beats written for the frame at the port with room for the
-       rest of that frame, and the player reads on from its entry's first beat
+       rest of that frame, and the player reads on from its place's first beat
    * - ``line_sequence_reader``
      - arbiter
      - the sequence field reader keeps its bytes within 8 of the last one, and a complete number
@@ -1564,28 +1593,33 @@ The inductions need the invariants below. Each is proved with the properties tha
 
 The cover tasks reach, in ``arbiter_window``, a verdict new, a duplicate and a window wrap (another
 number judged new at the mark position of the chosen number after that number left the window), and,
-in ``arbiter``, each verdict, a preemption, a play, a mark clear and the last beat of a played frame
-of 32 beats (at step 35 of 40). ``arbiter_queue`` reaches the same first six points, two frames of
-one line waiting at once (at step 7) and the first beat of the younger one played after the older
-one has played to its last beat (at step 13 of 24). Its cover task does not reach a played frame of
-96 beats, which takes about 100 steps. The harness of ``arbiter`` and ``arbiter_queue`` reaches
-these signals by name: the merge and frame status registers of ``kw_arbiter`` (the ``holder_``
-registers, ``single_pass_q``, ``judged_pass_q``, ``pass_line_q``, ``dual_start_q``,
-``play_finish_q``, ``tag_q``, ``frame_tag_q``, ``judged_channel_q``, ``judged_number_q``), its nets
-``take``, ``play_start``, ``merged_line``, ``merged_play``, ``play_beat``, ``space_ok``, ``judge``,
-``judge_early``, ``judge_number``, ``clear`` and the three verdicts, and the ring, port, player,
-entry and buffer signals of each ``kw_arbiter_line`` and of its ``kw_arbiter_sequence``. The
-``arbiter_window`` harness reads the window's verdict and window registers. A rename of any of them
-must be followed in ``dv/formal/``.
+in ``arbiter``, each verdict, a preemption, a play, a mark clear, a first beat of the leading line
+that meets the play of a frame preempted before and waits (at step 5) and the last beat of a played
+frame of 32 beats (at step 35 of 40). ``arbiter_queue`` reaches the same first seven points, two
+frames of one line waiting at once (at step 7), a place allocated again while a frame that arrived
+before its previous frame is still held (at step 9) and the first beat of the younger waiting frame
+played after the older one has played to its last beat (at step 13 of 24). Its cover task does not
+reach a played frame of 96 beats, which takes about 100 steps. The harness of ``arbiter`` and
+``arbiter_queue`` reaches these signals by name: the merge and frame status registers of
+``kw_arbiter`` (the ``holder_`` registers, ``single_pass_q``, ``judged_pass_q``, ``pass_line_q``,
+``dual_start_q``, ``play_finish_q``, ``tag_q``, ``frame_tag_q``, ``judged_channel_q``,
+``judged_number_q``), its nets ``take``, ``play_start``, ``merged_line``, ``merged_play``,
+``play_beat``, ``space_ok``, ``judge``, ``judge_early``, ``judge_number``, ``clear``, ``preempt``,
+``dual``, ``port_start``, ``waiting``, ``lead_q`` and the three verdicts, and the place, age matrix,
+preempted bit, release, port, player and buffer signals of each ``kw_arbiter_line`` (among them
+``free_entry_q``, ``older_q``, ``preempted_q``, ``play_preempted_q`` and ``release_entry``) and of
+its ``kw_arbiter_sequence``. The ``arbiter_window`` harness reads the window's verdict and window
+registers. A rename of any of them must be followed in ``dv/formal/``.
 
 Every property, invariant and assumption of these proofs is also a concurrent SVA property
 (``a_`` and the same name) in ``kw_props_arbiter``, which ``dv/formal/kw_props_arbiter.sv`` binds
 into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
 every number judged new, by mark position, for every channel at once, and
 ``a_line_buffer_shadow`` shadows every buffer address. A top-level testbench built at
-``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 17 two-line tests of
-``dv/tests/tests.txt`` at seed 1 with their arguments from that list, and all 19 passed with no
-failure of these properties (``scripts/run_tests.py --list`` with those rows). A copy of the RTL in
+``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 18 two-line tests of
+``dv/tests/tests.txt`` at seed 1 with their arguments from that list, and all 20 passed with no
+failure of these properties (``scripts/run_tests.py --list`` with those rows). The arbiter unit
+testbench does not compile ``kw_props_arbiter``. A copy of the RTL in
 which a played beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in an
 earlier build. The copy that plays the youngest waiting frame first has not been run in simulation.
 
@@ -1603,37 +1637,45 @@ from the ``make formal`` run of the first results table.
    * - ``arbiter_window``
      - 6 properties proved (k-induction, depth 4) under the assumptions above, 3 cover points
        reached
-     - 1 s, 1 s
+     - 2 s, 2 s
    * - ``arbiter``
-     - 39 properties proved (k-induction, depth 6), 7 cover points reached
-     - 8 s, 43 s
+     - 43 properties proved (k-induction, depth 6), 8 cover points reached
+     - 12 s, 41 s
    * - ``arbiter_queue``
-     - 39 properties proved (k-induction, depth 6), 8 cover points reached
-     - 14 s, 43 s
+     - 43 properties proved (k-induction, depth 6), 10 cover points reached
+     - 22 s, 50 s
 
 ``line_player_entry`` failed on an earlier RTL, which chose the oldest waiting frame without the
 two drops of that edge that come from the line's enable and from the frame at the port reaching
-the longest size. A play could then start from an entry released at the same edge, and the
-line's next frame could be given that entry while it played. The search now passes over both.
+the longest size. A play could then start from a place released at the same edge, and the
+line's next frame could be given that place while it played. The search now passes over both.
 Because the cut points free the checks of waiting copies, a frame is released as already
 received only while it waits or is preempted, so a freed check never releases the holder.
 
-With buffers of 128 beats the induction first failed on two states that a buffer of one frame
-never reaches, so two invariants were added to both proofs: the entry of the frame at the port is
-the newest in the ring (``line_port_held``), and a held entry known to have ended errored is in
-the stream (``line_entry_sizes``). A copy of the RTL whose play search takes the youngest waiting
-frame instead of the oldest failed ``line_arrival_order`` in the inductions of ``arbiter`` and
-``arbiter_queue``, and a bounded run of ``arbiter_queue`` on that copy found a trace from reset
-that fails it at step 7. In ``arbiter`` the fault can never show, because its buffer holds one
-frame.
+With buffers of 128 beats the induction needs states that a buffer of one frame never reaches:
+the frame at the port is the newest held frame (``line_port_held``), a held place known to have
+ended errored is in the stream (``line_entry_sizes``), and a frame passing through has no older
+frame of its line waiting (``holder_place_kept``).
+
+Each of the following copies of the RTL failed the property named. Two were run with
+``arbiter``: a copy whose merge preempts a play of a frame preempted before failed
+``preempted_once`` in the base case at step 5, and a copy that never sets the preempted bit failed
+``line_preempted`` in the base case at step 4. Three were run with ``arbiter_queue``, each failing
+in the induction and in a bounded run from reset to depth 20: a copy whose play choice takes the
+youngest playable frame failed ``line_arrival_order`` (bounded run at step 7), a copy whose room
+answer leaves out the free place failed ``line_places`` (at step 8), and a copy that offers a
+released place one edge later than the rule failed ``line_place_free`` (at step 8). In
+``arbiter`` the order and place faults cannot show, because its buffer holds one frame.
 
 The proofs leave out the following:
 
 * The proof build has one channel, so the choice of a channel's window is not exercised. In
   simulation, ``kw_props_arbiter`` checks every channel.
 * ``arbiter`` holds one frame per line at a time. ``arbiter_queue`` reaches two frames waiting in
-  one line, but with 2 entries per line it never holds a third, which the 4 entries of the shipped
-  build can.
+  one line and a place given again while an older frame is held, but with 2 places per line it
+  never holds a third frame, so the age matrix is proved only for pairs. The 4 places of the
+  shipped build can hold four, and there the order of three or more held frames is checked in
+  simulation only.
 * The order between the frames of the two lines is free, because the lead is a cut point. Only
   the order within a line is stated (``line_arrival_order``).
 * The cut after the 96th merged beat is proved in ``arbiter_queue`` but reached by no cover task,
@@ -1645,6 +1687,9 @@ The proofs leave out the following:
 * The data of a played beat is not compared with the beat written. A merged beat is named by its
   line, frame and beat number.
 * Counters, idle timers, ``LOST``, ``LONGEST_WAIT`` and the lead rule are not covered.
+* No property states that a runt never preempts. A cover point added to a copy of the harness
+  reaches a runt of the leading line that preempts an unjudged holder of the other line at step 3,
+  so the RTL does not follow that rule of the specification.
 
 Mutants
 -------

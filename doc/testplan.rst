@@ -160,8 +160,9 @@ latest clear of its bit. ``LINE_STATUS`` is also read every 5 to 60 cycles durin
 over its span. Its ``DOWN`` bits must match the model at an edge from the read's address transfer
 to the edge before its response, and its other bits at an edge from three before the address to
 the response. A
-two-line run prints two more lines: the counters of each line, and the delayed frames, the longest
-wait and the records that left after a wait.
+two-line run prints three more lines: the counters of each line, the delayed frames, the longest
+wait and the records that left after a wait, and the counts of the two cases of the feed options
+``expect_preemption_refused`` and ``expect_places_out_of_order`` below.
 
 Because the merge model alone decides which copies are accepted, a test also checks its
 prediction against what the specification promises for the stimulus, through feed options:
@@ -177,6 +178,10 @@ prediction against what the specification promises for the stimulus, through fee
   other line, and every accepted one ended at its 96th merged beat.
 * ``check_state``: the state RAM is compared word for word with a model run over the accepted
   copies, as in ``fcs_state``.
+* ``expect_preemption_refused``: at least one first beat of the leading line met the play of a
+  frame that had been preempted before, while that frame was not judged yet, and waited.
+* ``expect_places_out_of_order``: at least one first beat found a free frame place only because
+  places are given back in the order of their release, with an older frame still held.
 
 Every run also fails when a first beat falls between the data transfer of a ``LINE_CTRL`` write and
 four edges after its response, or a verdict or sequence beat of a resynced channel between the data
@@ -191,7 +196,7 @@ Running
 
 The build uses ``--x-assign unique --x-initial unique``, and one build serves every test.
 ``make test`` runs the unit testbenches and every line of ``dv/tests/tests.txt``, which lists each
-test as ``name seed known_issue [plusargs]``, one line per seed. The list has 77 lines.
+test as ``name seed known_issue [plusargs]``, one line per seed. The list has 80 lines.
 ``make test TEST=name SEED=n`` runs one test with the plusargs of its line, or of its first line
 for a seed that the list does not hold. For each line, ``scripts/run_tests.py`` runs the generator
 and then the simulation in the folder ``build/tests/NAME_N`` and writes the simulation's command
@@ -715,6 +720,33 @@ Tests
        between 2 us (720 cycles) either way, 1% independent loss on each line; 4,000 beats per
        line in CI and 100,000 in ``make targets``
      - prints the delayed frames and the longest wait, ``no_loss``
+   * - ``ab_starve``
+     - channel 0 alone, the sequence number at offset 0 of a 4-byte datagram header, 61 datagrams
+       of one 16-byte message each. Line A sends one 62-byte frame (4 beats) every 10 cycles, the
+       25 Gb/s line rate, except datagram w, the 13th, whose IPv4 header carries options (IHL 11,
+       86 bytes, 6 beats, sequence beat 5) in a slot of 13 cycles. Line A loses w and w + 4, and
+       line B sends every datagram 60 cycles after its slot on line A
+     - w is preempted once, and the first beat of line A that meets its play waits
+       (``expect_preemption_refused``). Apart from the merge model, the test reads ``LINE_OVERFLOW`` of
+       both lines, which must be 0, requires a record of w + 4, and requires the record of w to
+       leave at most L + 10 cycles after w's trigger beat (its last beat) at port B. The bound
+       comes from the rules: w is preempted at the latest at the merged edge of its sequence beat,
+       then line A's 4-beat frame and G = 2 idle edges go by, and its play enters beat 5 five edges
+       after its first beat, unpreempted
+   * - ``ab_line_rate``
+     - both lines at the 25 Gb/s line rate for 600 datagrams, with a skew that wanders by up to 6
+       cycles per datagram within 120 cycles either way and jumps about every 40th datagram. The
+       datagrams come in runs of 4 to 11 of random size (1 to 8 messages of 16 to 119 bytes), of 6
+       to 19 of minimum size (one 16-byte message), or of 3 to 6 of minimum size followed by 1 or 2
+       long ones (eight messages of 80 to 119 bytes). Half the frames carry IPv4 options (IHL 6 to
+       15) and a quarter an 802.1Q tag. About every fourth datagram that is not long and holds at
+       most two messages is lost or ends with an FCS error on one line, with at least three good
+       datagrams between two such events; two seeds
+     - no overflow and no loss (``no_loss``), leading first beats that wait behind the play of a
+       frame preempted before (``expect_preemption_refused``), and frame places given back out of
+       arrival order (``expect_places_out_of_order``). Only short datagrams are lost or
+       corrupted, because while the other line's copy of a long one plays, the leading line can
+       deliver more frames than its 4 places hold
 
 Targets
 -------

@@ -2340,6 +2340,118 @@ def gen_ab_rate(rng, beats=100000):
     return feed, stim
 
 
+# Datagram w of ab_starve and the gap of line A that frames every 10 cycles leave
+STARVE_BEFORE = 12
+STARVE_AFTER = 48
+STARVE_SKEW = 60
+
+
+def gen_ab_starve(rng):
+    """Line A at the line rate with minimum-size frames, one datagram w whose IPv4 options put its
+    sequence beat at beat 5, and line A losing w and w + 4. Line B sends every datagram 60 cycles
+    after line A."""
+    field = SequenceField(0, 0, 0)
+    framing = Framing(hdr_len=field.width, type_offset=2)
+    feed = base_feed(rng, n_types=2, framing=framing, trigger_end=MIN_MSG - 1)
+    feed.options["lines"] = 3
+    feed.options["sequence_field"] = "0x%03x" % field.register()
+    feed.options["no_loss"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    lines = TwoLines(prof, field, channels=(0,))
+    first = lines.number[0]
+    starved = (first + STARVE_BEFORE) & 0xFFFFFFFF
+    feed.options["starve_number"] = starved
+    feed.options["expect_preemption_refused"] = 1
+
+    # One 16-byte message per datagram, whose trigger is the frame's last byte
+    for n in range(STARVE_BEFORE + 1 + STARVE_AFTER):
+        number = (first + n) & 0xFFFFFFFF
+        options = 6 if number == starved else 0
+        data = lines.frame_bytes([prof.message(length=MIN_MSG)], 0, number, options=options)
+        assert len(data) == (86 if options else 62), len(data)
+        assert line_rate_cycles(len(data)) == (13 if options else 10)
+        lost = number in (starved, (starved + 4) & 0xFFFFFFFF)
+        lines.number[0] = (number + 1) & 0xFFFFFFFF
+        lines.send(data, lose=(int(lost), 0), skew=STARVE_SKEW)
+    print("kw_gen: %d datagrams, w = %d lost on line A with w + 4, line B %d cycles behind" %
+          (lines.datagrams, starved, STARVE_SKEW), flush=True)
+    return feed, stim
+
+
+# Most messages in a datagram of ab_line_rate that a line loses or corrupts
+LINE_RATE_MESSAGES = 2
+
+
+def gen_ab_line_rate(rng, count=600):
+    """Both lines at the line rate with a random skew, datagrams of random size with IPv4 options
+    and 802.1Q tags, and isolated losses and FCS errors on either line."""
+    feed, stim, prof, lines = ab_feed(rng)
+    feed.options["no_loss"] = 1
+    feed.options["expect_preemption_refused"] = 1
+    feed.options["expect_places_out_of_order"] = 1
+    quiet = 0
+    events = {"lost": [0, 0], "errored": [0, 0], "options": 0, "tagged": 0, "minimum": 0, "long": 0}
+    sizes = []
+    while lines.datagrams < count:
+        # Runs of random sizes, of minimum-size frames, or of short frames that end in long ones
+        if not sizes:
+            kind = rng.randrange(3)
+            if kind == 0:
+                sizes = ["random"] * rng.randrange(4, 12)
+            elif kind == 1:
+                sizes = ["minimum"] * rng.randrange(6, 20)
+            else:
+                sizes = ["minimum"] * rng.randrange(3, 7) + ["long"] * rng.randrange(1, 3)
+        size = sizes.pop(0)
+
+        # A skew that wanders, with a jump now and then
+        if rng.randrange(40) == 0:
+            lines.skew = rng.randrange(-120, 121)
+        else:
+            lines.walk(-120, 120, step=6)
+
+        if size == "minimum":
+            messages = [prof.message(length=MIN_MSG)]
+            events["minimum"] += 1
+        elif size == "long":
+            messages = [prof.message(length=rng.randrange(80, 120)) for _ in range(MAX_MSGS)]
+            events["long"] += 1
+        else:
+            messages = [prof.message(length=rng.randrange(MIN_MSG, 120)) for _ in range(rng.randrange(1, MAX_MSGS + 1))]
+        options = rng.choice([0, rng.randrange(1, 11)])
+        vlan = rng.randrange(4096) if rng.randrange(4) == 0 else None
+        events["options"] += options > 0
+        events["tagged"] += vlan is not None
+
+        # One loss or FCS error on one line, with at least three good datagrams between two of them.
+        # Only short datagrams are lost or corrupted, because the copy that is then played holds the
+        # stream while the other line's frames wait, and 4 frame places cannot hold the frames that
+        # a line delivers during a long play.
+        lose = [0, 0]
+        fcs = [0, 0]
+        quiet += 1
+        if quiet > 3 and size != "long" and len(messages) <= LINE_RATE_MESSAGES and rng.randrange(4) == 0:
+            port = rng.randrange(2)
+            if rng.randrange(3):
+                lose[port] = 1
+                events["lost"][port] += 1
+            else:
+                fcs[port] = 1
+                events["errored"][port] += 1
+            quiet = 0
+        channel = rng.choice(lines.channels)
+        number = lines.number[channel]
+        lines.number[channel] = (number + 1) & 0xFFFFFFFF
+        data = lines.frame_bytes(messages, channel, number, options=options, vlan=vlan)
+        lines.send(data, lose=tuple(lose), fcs=tuple(fcs))
+    print("kw_gen: %d datagrams, %d and %d beats on lines A and B, %d with IPv4 options, %d tagged, %d of minimum size, "
+          "%d long, lost %d and %d, errored %d and %d" %
+          (lines.datagrams, *lines.beats, events["options"], events["tagged"], events["minimum"], events["long"],
+           *events["lost"], *events["errored"]), flush=True)
+    return feed, stim
+
+
 def state_feed(rng, n_insts=3):
     """Two types whose fields before and after the trigger drive every update op."""
     feed = Feed()
@@ -2593,6 +2705,8 @@ TESTS = {
     "ab_reset": gen_ab_traffic,
     "ab_swap": gen_ab_swap,
     "ab_rate": gen_ab_rate,
+    "ab_starve": gen_ab_starve,
+    "ab_line_rate": gen_ab_line_rate,
 }
 
 
@@ -2618,6 +2732,8 @@ def main():
         feed, stim = gen_soak(rng, messages=args.size)
     elif args.test == "ab_rate" and args.size:
         feed, stim = gen_ab_rate(rng, beats=args.size)
+    elif args.test == "ab_line_rate" and args.size:
+        feed, stim = gen_ab_line_rate(rng, count=args.size)
     else:
         feed, stim = TESTS[args.test](rng)
     os.makedirs(args.out, exist_ok=True)

@@ -230,6 +230,10 @@ class kw_merge;
   longint                down_edge             [2];
   longint                longest_wait;
   int unsigned           lead_moves;
+  // Leading first beats that met an unjudged holder preempted before, and first beats that found a
+  // frame place only because places are given back out of arrival order
+  int unsigned           preemptions_refused;
+  int unsigned           places_out_of_order;
 
   // State of the merge
   longint                now;
@@ -242,6 +246,7 @@ class kw_merge;
   // that have not left the stream
   kw_merge_frame         ring                  [2]   [$];
   kw_merge_frame         open_new              [$];
+  int unsigned           ring_frames;
   int                    note_channel          [2];
   bit            [31:0]  note_number           [2];
   kw_merge_outcome_e     note_outcome          [2];
@@ -312,6 +317,8 @@ class kw_merge;
     lead_next = 0;
     lead_before = 0;
     lead_moves = 0;
+    preemptions_refused = 0;
+    places_out_of_order = 0;
     down = 2'b00;
     timed = 2'b01;
     longest_wait = 0;
@@ -521,6 +528,7 @@ class kw_merge;
 
     frame_count = 0;
     beat_count = 0;
+    ring_frames = 0;
     counting = 0;
     foreach (ring[line][i]) begin
       kw_merge_frame frame;
@@ -537,7 +545,10 @@ class kw_merge;
         counting = 1;
         frame_count++;
       end
-      if (counting) beat_count += frame.written_beats(frame_beats, late);
+      if (counting) begin
+        ring_frames++;
+        beat_count += frame.written_beats(frame_beats, late);
+      end
     end
   endfunction
 
@@ -599,6 +610,7 @@ class kw_merge;
     full_early = frame_count >= buffer_frames || buffer_beats - beat_count < frame_beats;
     occupancy(l, 1, frame_count, beat_count);
     full_late = frame_count >= buffer_frames || buffer_beats - beat_count < frame_beats;
+    if (!full_late && ring_frames >= buffer_frames) places_out_of_order++;
     if (full_early != full_late) note_free($sformatf("buffer release and the first beat of %s", frame.describe()));
     if (full_late) begin
       frame.overflow = 1;
@@ -1001,13 +1013,15 @@ class kw_merge;
     if (starting.size() == 2 && starting[0].line != 32'(lead)) starting.reverse();
     foreach (starting[i]) begin
       kw_merge_frame frame;
+      bit            reach;
 
       frame = starting[i];
+      reach = holder != null && frame.dual && frame.beats() > 1 && frame.line == 32'(lead) && !line_waits(frame.line) &&
+          holder.line != frame.line && holder.dual && !holder_judged();
+      if (reach && holder.preempted) preemptions_refused++;
       if (holder == null && !line_waits(frame.line)) begin
         take_stream(frame, MERGE_PASSING);
-      end else if (holder != null && frame.dual && frame.beats() > 1 && frame.line == 32'(lead) &&
-                   !line_waits(frame.line) &&
-                   holder.line != frame.line && holder.dual && !holder.preempted && !holder_judged()) begin
+      end else if (reach && !holder.preempted) begin
         kw_merge_frame cut;
 
         cut = holder;

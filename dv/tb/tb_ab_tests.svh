@@ -133,7 +133,60 @@
       if (swaps_wanted > 0) run_swaps(img_a, img_b);
     join
     drain();
+    if (feed.option("starve_number", -1) >= 0) check_starved_datagrams();
     check_all(test_name);
+  endtask
+
+  // Datagram w of ab_starve, whose sequence beat is beat 5, and w + 4, both delivered by line B
+  // alone, checked from the ports and counters without the merge model
+  task automatic check_starved_datagrams();
+    bit [31:0] starved = 32'(feed.option("starve_number"));
+    kw_frame copies[2];
+    string names[2] = '{"w", "w + 4"};
+    longint bound;
+    for (int l = 0; l < 2; l++) begin
+      bit [31:0] lo;
+      bit [31:0] hi;
+      reg_read(REG_COUNTER_LO, CNT_LINE_OVERFLOW + LineCounters * l, lo);
+      reg_read(REG_COUNTER_HI, CNT_LINE_OVERFLOW + LineCounters * l, hi);
+      $display("[tb] starve: LINE_OVERFLOW of line %s is %0d", l == 0 ? "A" : "B", {hi, lo});
+      if ({hi, lo} != 0)
+        board.error($sformatf("starve: LINE_OVERFLOW of line %s is %0d, expected 0", l == 0 ? "A" : "B", {hi, lo}));
+    end
+
+    // Line B's copies of w and w + 4
+    foreach (stream_b.sent[i]) begin
+      bit [31:0] number;
+      int unsigned sequence_beat;
+      if (kw_model::frame_channel(stream_b.sent[i], sequence_word, number, sequence_beat) != 0) continue;
+      if (number == starved) copies[0] = stream_b.sent[i];
+      if (number == starved + 4) copies[1] = stream_b.sent[i];
+    end
+    if (copies[0] == null || copies[1] == null) fail("stimulus: line B did not send datagram w or w + 4");
+
+    // Preempted at most once, and at the latest at the merged edge of its sequence beat while it
+    // passes through, w waits for the 4 beats of line A's frame and G = 2 idle edges. Its play then
+    // enters beat 5, which holds its trigger, 5 edges after its first beat, so the trigger beat
+    // waits at most 3 + 2 + 5 edges after its capture.
+    bound = 3 + 2 + 5;
+    foreach (copies[k]) begin
+      kw_frame fr = copies[k];
+      longint trigger_edge = fr.beat_edge[fr.beats() - 1];
+      int unsigned seen = 0;
+      foreach (monitor.dec[i]) begin
+        longint delay;
+        if (monitor.dec[i].rec[127:64] != fr.data.timestamp || monitor.dec[i].rec[1:0] == KIND_RETRACT) continue;
+        seen++;
+        delay = monitor.dec[i].due - trigger_edge - Latency;
+        $display("[tb] starve: datagram %s (number %0d) has a record at edge %0d, trigger beat captured at %0d, wait %0d",
+                 names[k], starved + 32'(k * 4), monitor.dec[i].due, trigger_edge, delay);
+        if (k == 0 && delay > bound)
+          board.error($sformatf("starve: datagram w waited %0d cycles, at most %0d expected", delay, bound));
+      end
+      if (seen == 0)
+        board.error($sformatf("starve: datagram %s (number %0d) was delivered good by line B and has no record", names[k],
+                              starved + 32'(k * 4)));
+    end
   endtask
 
   // Merge model of the run, then the transaction-level model over the copies it accepts
@@ -358,6 +411,10 @@
     if (feed.option("expect_overlong") != 0) check_overlong_cases();
     if (feed.option("expect_play_drop") != 0) check_play_drop_cases();
     if (feed.option("expect_released_overflow") != 0) check_released_overflow();
+    if (feed.option("expect_preemption_refused") != 0 && merge.preemptions_refused == 0)
+      board.error("stimulus: no leading first beat met the play of a frame preempted before");
+    if (feed.option("expect_places_out_of_order") != 0 && merge.places_out_of_order == 0)
+      board.error("stimulus: no first beat found a frame place given back out of arrival order");
     check_write_windows();
   endtask
 
@@ -587,6 +644,8 @@
     $display("[tb] %s: delayed frames %0d, longest wait %0d cycles, %0d records left after a wait (longest %0d), %0d lead changes",
              label, merge.counters[0][MERGE_DELAYED] + merge.counters[1][MERGE_DELAYED], merge.longest_wait,
              board.waited, board.longest_wait, lead_changes);
+    $display("[tb] %s: %0d leading first beats waited behind a play preempted before, %0d first beats found a frame place given back out of arrival order",
+             label, merge.preemptions_refused, merge.places_out_of_order);
   endfunction
 
   // Reset in mid-traffic with both lines, then a frame on each line and an access in the first

@@ -710,4 +710,34 @@ module kw_csr
     else $error("kw_csr: CAM commit copy %0d differs from the commit", g);
   end
 
+  // INST_ACT write port across a reset
+  logic [InstIndexWidth+2*ScoreWidth-1:0] act_write_fields;
+  logic [InstIndexWidth+2*ScoreWidth-1:0] act_write_fields_next;
+
+  assign act_write_fields = {act_write_o.index, act_write_o.buy, act_write_o.sell};
+  assign act_write_fields_next = (request_write && hit_act && act_word_sell)
+      ? {act_index, staging_buy, request.data[ScoreWidth-1:0]} : act_write_fields;
+
+  // Each edge in reset compares with what the edge before loaded. The last edge before the reset
+  // can load a write, and so can the first edge of simulation, from flops that the reset has not
+  // reached yet. Each sequence starts at a sampled edge, so no $past value from before the first
+  // edge is used.
+  a_act_write_kept_at_reset :
+  assert property (@(posedge clk) rst_n ##1 !rst_n |-> act_write_fields == $past(
+      act_write_fields_next
+  ))
+  else
+    $error(
+        "kw_csr: reset changed the INST_ACT write port to index %0d buy 0x%06h sell 0x%06h",
+        act_write_o.index,
+        act_write_o.buy,
+        act_write_o.sell
+    );
+
+  a_act_write_kept_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> act_write_fields == $past(
+      act_write_fields_next
+  ))
+  else $error("kw_csr: INST_ACT write index or data changed during reset");
+
 endmodule

@@ -531,4 +531,30 @@ module kw_ctx
                    |-> state == CTX_SCANNING)
   else $error("kw_ctx: scan request or beat outside SCANNING");
 
+  // Shadow write bus across a reset
+  logic [ImageAddrWidth+32:0] shadow_fields;
+  logic [ImageAddrWidth+32:0] shadow_fields_next;
+
+  assign shadow_fields = {shadow_o.copy, shadow_o.address, shadow_o.data};
+  assign shadow_fields_next = (reg_i.valid && hit_shadow && idle && reg_i.write)
+      ? {!active, shadow_word, reg_i.data} : shadow_fields;
+
+  // Each edge in reset compares with what the edge before loaded. The last edge before the reset
+  // can load a write, and so can the first edge of simulation, from flops that the reset has not
+  // reached yet. Each sequence starts at a sampled edge, so no $past value from before the first
+  // edge is used.
+  a_shadow_kept_at_reset :
+  assert property (@(posedge clk) rst_n ##1 !rst_n |-> shadow_fields == $past(shadow_fields_next))
+  else
+    $error(
+        "kw_ctx: reset changed the shadow write to copy %0d word %0d data 0x%08h",
+        shadow_o.copy,
+        shadow_o.address,
+        shadow_o.data
+    );
+
+  a_shadow_kept_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> shadow_fields == $past(shadow_fields_next))
+  else $error("kw_ctx: shadow write copy, address or data changed during reset");
+
 endmodule

@@ -538,3 +538,158 @@
     check_reset_state(1);
     resume_after_reset(next_item, 0, 0);
   endtask
+
+  // Edges from the AXI4-Lite handshake of a write to the end of its execution cycle, the cycle in
+  // which the INST_ACT write port or the shadow write bus carries it
+  localparam int unsigned ActExecuteEdges = 3;
+  localparam int unsigned ShadowExecuteEdges = 4;
+
+  // Post a write and lower rst_n between edges, so that the first edge that samples it low is
+  // offset edges after the end of the write's execution cycle. The write is left open.
+  task automatic write_into_reset(bit [17:0] addr, bit [31:0] data, int unsigned execute_edges, int offset,
+                                  output longint execute_end);
+    kw_axil_req req = new();
+    longint handshake;
+    req.write = 1;
+    req.addr = addr;
+    req.data = data;
+    req.strb = 4'hF;
+    axil.wq.push_back(req);
+    do @(negedge clk); while (!(req.addr_done && req.data_done));
+    handshake = req.a_edge > req.w_edge ? req.a_edge : req.w_edge;
+    execute_end = handshake + execute_edges;
+    while (edge_count < execute_end + offset) @(negedge clk);
+    if (edge_count != execute_end + offset || req.done)
+      fail($sformatf("write to 0x%05h: handshake at edge %0d, rst_n meant to fall before edge %0d, now before %0d",
+                     addr, handshake, execute_end + offset, edge_count));
+    drive_reset(rng.range(1, 4), 1);
+  endtask
+
+  // INST_ACT entry k holds the pair written or the pair it held, and every other entry is unchanged
+  task automatic check_act_kept(int unsigned k, int old_buy, int old_sell, int new_buy, int new_sell,
+                                output bit written);
+    bit [31:0] buy;
+    bit [31:0] sell;
+    written = 0;
+    for (int i = 0; i < Instruments; i++) begin
+      reg_read(REG_ACT_BUY, i, buy);
+      reg_read(REG_ACT_SELL, i, sell);
+      if (i == k && buy == 32'(new_buy) && sell == 32'(new_sell)) written = 1;
+      else if (i == k && (buy != 32'(old_buy) || sell != 32'(old_sell)))
+        fail($sformatf("INST_ACT[%0d] after reset: buy %0d sell %0d, neither the old pair %0d %0d nor the new %0d %0d",
+                       k, $signed(buy), $signed(sell), old_buy, old_sell, new_buy, new_sell));
+      else if (i != k && (buy != 32'(model.act_buy[i]) || sell != 32'(model.act_sell[i])))
+        fail($sformatf("INST_ACT[%0d] changed by a reset during a write to entry %0d: buy %0d sell %0d, expected %0d %0d",
+                       i, k, $signed(buy), $signed(sell), model.act_buy[i], model.act_sell[i]));
+    end
+  endtask
+
+  // Shadow word w holds the value written or the value it held, and its neighbours are unchanged
+  task automatic check_shadow_kept(int unsigned w, bit [31:0] old_word, bit [31:0] new_word, output bit written);
+    bit [31:0] data;
+    written = 0;
+    for (int n = int'(w) - 2; n <= int'(w) + 2; n++) begin
+      if (n < 0 || n >= ImageWords || kw_image::mask(n) == 0) continue;
+      reg_read(REG_SHADOW, n, data);
+      if (n == w && data == (new_word & kw_image::mask(w))) written = 1;
+      else if (n == w && data != (old_word & kw_image::mask(w)))
+        fail($sformatf("SHADOW word %0d after reset: 0x%08h, neither the old 0x%08h nor the new 0x%08h", w, data,
+                       old_word & kw_image::mask(w), new_word & kw_image::mask(w)));
+      else if (n != w && data != (copy_img[1].word[n] & kw_image::mask(n)))
+        fail($sformatf("SHADOW word %0d changed by a reset during a write to word %0d: 0x%08h, expected 0x%08h", n, w,
+                       data, copy_img[1].word[n] & kw_image::mask(n)));
+    end
+  endtask
+
+  // Writes to INST_ACT and SHADOW left open by a reset in mid-traffic, with rst_n falling one cycle
+  // before, within and one cycle after their execution cycle. Copy 0 holds the live model, so that
+  // copy 1 is the shadow before and after each reset, and each round arms both copies, whose CRC
+  // scans find a word written anywhere else.
+  task automatic test_reset_live_write();
+    int unsigned span = items.size() / 16 + 1;
+    int unsigned next_item = 0;
+    int unsigned outcomes[2][2];
+    kw_axil_req req;
+    $display("[tb] live writes into a reset");
+
+    // Start from a reset, so that the model of each round sees only the traffic since the last one
+    drive_reset(2);
+    wait_release();
+    wait_cycles(10);
+    restart_view(model);
+
+    for (int round = 0; round < 6; round++) begin
+      bit shadow_round = round >= 3;
+      int offset = int'(round % 3) - 1;
+      longint execute_end;
+      kw_model first;
+      int unsigned in_flight;
+      int unsigned k;
+      int unsigned w;
+      bit [31:0] old_buy;
+      bit [31:0] old_sell;
+      int new_buy;
+      int new_sell;
+      bit [31:0] old_word;
+      bit [31:0] new_word;
+      bit written;
+      int unsigned waited = 0;
+
+      // Tables, then both copies armed, the live model in copy 0 last
+      program_globals(feed.global_cfg);
+      foreach (feed.inst_key[i]) cam_commit(i, feed.inst_key[i], 1'b1, 1'b0);
+      arm(copy_img[1].crc(), 0, req);
+      if (!copy_known[0]) load_shadow(new_ensemble("model_live"));
+      arm(copy_img[0].crc(), 0, req);
+
+      // Traffic in flight, then the write
+      for (int n = 0; n < 4 * span && stream.queue.size() < span; n++) begin
+        queue_items(next_item, next_item + 1);
+        next_item = (next_item + 1) % items.size();
+      end
+      while (!(stream.current != null && stream.beat > 0)) begin
+        @(negedge clk);
+        if (++waited > 100000) fail("no frame in flight for the live write");
+      end
+      if (shadow_round) begin
+        do w = rng.range(1, ImageWords - 1); while (kw_image::mask(w) == 0);
+        old_word = copy_img[1].word[w];
+        do new_word = 32'(rng.next()); while ((new_word & kw_image::mask(w)) == 0 ||
+                                              (new_word & kw_image::mask(w)) == (old_word & kw_image::mask(w)));
+        write_into_reset(reg_addr(REG_SHADOW, w), new_word, ShadowExecuteEdges, offset, execute_end);
+      end else begin
+        k = rng.range(1, Instruments - 1);
+        reg_read(REG_ACT_BUY, k, old_buy);
+        reg_read(REG_ACT_SELL, k, old_sell);
+        do new_buy = rng.range(1, 200000); while (32'(new_buy) == old_buy);
+        do new_sell = -rng.range(1, 200000); while (32'(new_sell) == old_sell);
+        reg_write(REG_ACT_BUY, k, 32'(new_buy));
+        write_into_reset(reg_addr(REG_ACT_SELL, k), 32'(new_sell), ActExecuteEdges, offset, execute_end);
+      end
+
+      // Records before the reset, then the entry or word and its neighbours
+      wait_release();
+      wait_cycles(40);
+      check_before_reset(first, in_flight);
+      restart_view(first);
+      if (shadow_round) begin
+        check_shadow_kept(w, old_word, new_word, written);
+        if (written) begin
+          reg_write(REG_SHADOW, w, old_word);
+          expect_reg(REG_SHADOW, w, old_word & kw_image::mask(w), "SHADOW word restored after the reset");
+        end
+      end else begin
+        check_act_kept(k, $signed(old_buy), $signed(old_sell), new_buy, new_sell, written);
+        if (written) act_write(k, $signed(old_buy), $signed(old_sell));
+      end
+      outcomes[shadow_round][written]++;
+      $display("[tb] round %0d: %s write, rst_n low from edge %0d, %0d cycles from its execution cycle: %s", round,
+               shadow_round ? $sformatf("SHADOW word %0d", w) : $sformatf("INST_ACT[%0d] SELL", k), reset_low_edge,
+               offset, written ? "taken" : "not taken");
+    end
+    $display("[tb] live writes: INST_ACT %0d taken, %0d not; SHADOW %0d taken, %0d not", outcomes[0][1],
+             outcomes[0][0], outcomes[1][1], outcomes[1][0]);
+
+    check_reset_state(1);
+    resume_after_reset(items.size() / 2, 0, 1);
+  endtask

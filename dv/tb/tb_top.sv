@@ -1698,6 +1698,7 @@ module tb_top;
     wait (dispatch);
     if (test_name == "reset_axil") begin
       test_reset_mid("axil");
+      test_reset_live_write();
       finish_test();
     end
   end

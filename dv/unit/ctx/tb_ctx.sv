@@ -29,7 +29,7 @@ module tb_ctx;
   logic clk = 1'b0;
   // The external reset is driven from the test sequence and sampled by the synchronizer only.
   /* verilator lint_off SYNCASYNCNET */
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   /* verilator lint_on SYNCASYNCNET */
   logic reset_n;
 
@@ -1446,6 +1446,9 @@ module tb_ctx;
     int unsigned key;
     int unsigned trigger;
 
+    // Lower rst_n after time 0, so that the power-on reset is a falling edge before the first
+    // clock edge. A reset that starts low gives the flops no event until that edge.
+    #1 rst_n = 1'b0;
     check_reference_crc();
 
     // Ports stay closed through reset

@@ -422,7 +422,12 @@ Reset
 ``kw_reset_sync`` asserts the internal reset asynchronously and releases it after two flops. Every
 unit resets its control state with it. Configuration, the model copies, ``INST_ACT``, the CAM keys
 and the datapath registers that only carry values are not reset, and every valid bit that guards
-them is. The port readies are registers that reset low and go high at the first edge after the
+them is. The write ports of the stores that a reset keeps follow the same rule: the ``INST_ACT``
+write of ``kw_csr`` and the shadow write bus of ``kw_ctx`` reset only their valid bits. A reset
+that also cleared the index, copy, address or data could reach a RAM tile or a configuration
+register within the setup window of a write edge and store a partly cleared write into another
+entry. Assertions at the end of both units check that a reset leaves these fields as they were.
+The port readies are registers that reset low and go high at the first edge after the
 release, so no port can take a transfer while the reset is asserted or in the edge that releases
 it. ``kw_top`` asserts this for every port.
 

@@ -98,6 +98,14 @@ asserted, that write responses, read data and log records hold until they are ta
 response comes before its request. The reset tests also check that ``s_axis_tready`` is first
 sampled high, so that the first beat is taken, at the fourth edge at which ``rst_n`` is high.
 
+A reset can only be seen to leave ``INST_ACT`` and the image copies alone through the write ports,
+because in simulation a reset that clears a write's index or address together with its valid bit
+never stores anything. ``kw_csr`` and ``kw_ctx`` therefore assert, with no disable on reset, that
+the index and data of the ``INST_ACT`` write port and the copy, address and data of the shadow
+write bus keep their values at every edge in reset. At the first edge in reset they must hold what
+the edge before loaded, which may be the write that the reset cuts. ``reset_axil`` drives both
+writes into a reset with nonzero values.
+
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the
 edges of their data and response transfers, and the model applies them to each lookup and update
@@ -516,8 +524,13 @@ Tests
      - reset while draining
    * - ``reset_axil``
      - reset with a write response held by ``bready`` and a read response held by ``rready``,
-       ``irq`` high from the written ``IRQ_ENABLE``
-     - pending responses dropped, ``irq`` low in reset
+       ``irq`` high from the written ``IRQ_ENABLE``. Then six resets in mid-frame, each with an
+       ``INST_ACT`` ``SELL`` write (entry 1 to 255, nonzero thresholds) or a ``SHADOW`` write to
+       copy 1 left open, ``rst_n`` falling one cycle before, within or one cycle after the cycle in
+       which the write port carries it. Entry or word must read as before or as written, every
+       other ``INST_ACT`` entry and the two shadow words on each side as before, and both copies
+       must pass their CRC scan at the next ARM
+     - pending responses dropped, ``irq`` low in reset, writes open at reset to stores that it keeps
    * - ``reset_log``
      - ``m_log_tready`` low until the log FIFO is full and copies are dropped, reset, then
        ``m_log_tvalid`` must stay low with ``m_log_tready`` still low

@@ -101,10 +101,10 @@ sampled high, so that the first beat is taken, at the fourth edge at which ``rst
 A reset can only be seen to leave ``INST_ACT`` and the image copies alone through the write ports,
 because in simulation a reset that clears a write's index or address together with its valid bit
 never stores anything. ``kw_csr`` and ``kw_ctx`` therefore assert, with no disable on reset, that
-the index and data of the ``INST_ACT`` write port and the copy, address and data of the shadow
-write bus keep their values at every edge in reset. At the first edge in reset they must hold what
-the edge before loaded, which may be the write that the reset cuts. ``reset_axil`` drives both
-writes into a reset with nonzero values.
+at every edge in reset the index and data of the ``INST_ACT`` write port and the copy, address and
+data of the shadow write bus hold what the edge before loaded. At the first edge in reset that is
+the write that the reset cuts, if one was loaded. ``reset_axil`` drives both writes into a reset
+with nonzero values.
 
 The model runs when the traffic of a test has drained, over the frames in the order in which they
 were transferred. Live writes (``INST_CAM`` commits and ``INST_ACT`` writes) are logged with the

@@ -95,8 +95,9 @@ Release 1.0 is commit 45268c1 (tag `v1.0`), the single-line block, with the RTL 
 This version adds the second line with A/B arbitration to it and is not a release. The second line
 adds `kw_arbiter` and changes `kw_top`, `kw_ingress`, `kw_msgsplit`, `kw_csr` and `kw_pkg`. The
 table below and the figures under Results are those of release 1.0, and the second line has its
-own results below (see Second line). Its layout misses WC setup by 2.2 ps after two attempts, and
-the merge model still lags the specification on a few rules (see Known issues).
+own results below (see Second line). A frame is preempted at most once, and a line's frame places
+are given back at their release in any order. The merge model still lags the specification on a
+few rules (see Known issues).
 `syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps 50 ps.
 
 | Release criterion (release 1.0) | Checked by | Status |
@@ -170,60 +171,60 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | commit 47e2315, 2 cores (`taskset -c 0,1`) beside `make gls` on the other six: lint and elaboration pass, 82 of 82 tests (77 top-level at the shipped size and 5 unit testbenches, testbench build 996 s), 16 proofs in 180 s, CI coverage of 1,053 of 1,053 lines, 846 of 850 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (1,202 s). Status 0 in 4,101 s (68.4 minutes). On 8 cores it was last run at commit 60023ae (1,462 s) |
 | A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
 | The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
-| Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | every `ab_*` row at seeds 1 and 2 with `smoke` and `random` seed 1 (38 of 38, commit 59b3f95), `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
-| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge | 33 directed cases and random seeds 1 to 300 pass, with four directed cases failing as marked known issues and a fifth marked case passing (see Known issues) |
-| Each sequence number inside a channel's window enters the merged stream as new at most once, and the merged stream never takes beats of two frames in one cycle | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 39 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, and the second played, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal`: 174 properties and 33 cover points in 141 s, on a machine shared with a layout |
+| Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | the 20 `ab_*` tests at seeds 1 and 2 with `smoke` (41 of 41, RTL of b562638 with the merge model of this version). Earlier, at commit 59b3f95: `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
+| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit 63c469b with the RTL of b562638: 34 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. The case of a frame with a late sequence beat against line-rate frames of the leading line fails with the RTL and model of commit 6765fa4 (B's copy of w started 50 times, longest wait 488 cycles, `LINE_OVERFLOW_B` 46) and passes with this version (one preemption, wait 8, B's copy of w + 4 accepted, no overflow) |
+| A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
+| Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 43 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` on the RTL of b562638: 182 properties and 36 cover points in 164 s, on a machine shared with layouts |
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,053 of 1,053 lines, 840 of 845 branches, 197 of 197 bins (commit 59b3f95, before one exclusion) |
 | Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model with a 52-beat datagram and 5-beat frames 12 cycles apart). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
-| Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,570 cells, 4,735 flops, 12 RAM tiles, +129.2 ps (its side of the payload-end crossing, commit 5676e97), E0 +262.3 ps, E1 +343.1 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
-| Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | missed after two attempts, best figure WC setup -2.2 ps (see Layout) |
+| Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,540 cells, 4,769 flops, 12 RAM tiles, +147.5 ps (its side of the payload-end crossing, commit b562638), E0 +256.2 ps, E1 +370.4 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
+| Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | pass at commit b562638, WC setup +12.6 ps, 0 router violations, peak memory 14.6 GB (see Layout). The two attempts before (0ccfbfd and 5676e97) missed WC setup |
 | Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 47e2315): netlist of 741,702 cells, 74,657 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown |
 
 ### Layout
 
 `make pnr` lays out each unit on its own at its layout build and signs it off at the slow (WC) and
 fast (BC) corners with extracted parasitics. It fails on an unrouted net, a router violation, or
-negative setup or hold slack. The figures are worst slack in ps from the lines
+negative setup, hold, recovery or removal slack. The figures are worst slack in ps from the lines
 `pnr: <corner> setup worst slack` and `pnr: <corner> hold worst slack` of `make pnr UNIT=<unit>`,
 and cells include inserted buffers. Each row names the RTL commit that it laid out and the hold
 clock uncertainty of `syn/kw.sdc` that it was signed off with. The rows at 50 ps were signed off
 with the earlier `syn/kw.sdc`, which applied the whole setup uncertainty to hold as well, and the
-RTL and port loads of those units have not changed since. The rows at 25 ps were laid out from
-commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the `kw_state` row from commit
-486ad58 (the same RTL at its own layout build). The first attempt on `kw_state` at 25 ps, at
-`KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` and `kw_arbiter` were laid out
-with the second line (commit 5676e97). The rows of `kw_ingress` and `kw_csr` are of the single-line
-RTL, and their second-line changes have been synthesized (Second line) but not laid out again.
+RTL and port loads of those units have not changed since. The rows of `kw_extract` and `kw_align`
+were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the `kw_state`
+row from commit 486ad58 (the same RTL at its own layout build). The first attempt on `kw_state` at
+25 ps, at `KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` was laid out with
+the second line (commit 5676e97).
 
-`kw_arbiter` misses WC setup after two attempts. Both fail on the payload end, which enters from
-`kw_ingress` late in the cycle, passes the line select and the cut of `kw_arbiter` and ends in
-`kw_msgsplit`. The first attempt (commit 0ccfbfd, 42,138 cells) had 300 ps for it and missed by
-42.6 ps at WC setup and by 12.1 ps at BC hold on the RAM write data of one tile. The second
-attempt gave `kw_arbiter` 400 ps of the crossing, taken from `kw_msgsplit`, which passes with it,
-and repaired hold after global route as for `kw_state`. The payload end then passed
-(+28.3 ps), hold was met at both corners and no router violation was left, but WC setup missed by
-2.2 ps on one endpoint, bit 1 of line A's ring head (`g_line[0].u_line.head_q`). That path starts at
-line B's registered beat (`beat_b_i`) and runs through more than 30 gates, among them chains of
-XNOR and OR5 gates of number compares, to the head pointer, which moves when line A releases a
-frame. Shortening it in the RTL is left to do.
+`kw_arbiter`, `kw_ingress`, `kw_csr` and `kw_ctx` were laid out again with the RTL that gives a
+frame place back at its release and preempts a frame at most once (commit b562638 for
+`kw_arbiter`), and with the reset mend of `kw_csr` and `kw_ctx` (commit 6765fa4, whose
+`kw_ingress` RTL is unchanged). Their sign-off also times recovery and removal at every
+asynchronous reset pin (lines `pnr: <corner> recovery worst slack` and `removal worst slack`), and
+fails when a unit with reset flops has none of these checks. The rows laid out before were signed
+off without these lines. The rows of `kw_arbiter` at commits 0ccfbfd and 5676e97 missed WC setup by
+42.6 ps and 2.2 ps, on the payload-end crossing and on the ring head of line A. The ring head is
+gone, and the worst WC setup path of the new layout runs from line B's registered beat
+(`beat_b_i`) to the read address of line A's player (+12.6 ps). No ECO script or patch belongs to
+any row.
 
 | Unit | Build | RTL | Hold uncertainty (ps) | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---|
 | `kw_msgsplit` | `KW_CFG_PNR` | 5676e97 | 25 | 3,267 | +152.5 | +568.7 | +20.4 | +10.6 | 0 | pass |
-| `kw_ctx` | `KW_CFG_PNR` | 2ee5bea | 25 | 6,457 | +1,525.7 | +1,879.5 | +26.7 | +4.2 | 0 | pass |
+| `kw_ctx` | `KW_CFG_PNR` | 6765fa4 | 25 | 6,455 | +1,511.5 | +1,869.7 | +31.1 | +8.3 | 0 | pass |
 | `kw_node` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 19,173 | +164.3 | +670.6 | +91.3 | +13.7 | 0 | pass |
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
 | `kw_feature` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,924 | +767.5 | +1,545.9 | +49.3 | +6.7 | 0 | pass |
 | `kw_binner` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,269 | +600.5 | +1,401.6 | +63.4 | +14.1 | 0 | pass |
 | `kw_csr` | `KW_CFG_PNR` | 674f59d | 50 | 25,250 | +1,367.0 | +1,762.6 | +54.5 | +4.6 | 0 | pass |
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 34,988 | +153.1 | +730.3 | +47.8 | +6.6 | 0 | pass |
-| `kw_ingress` | `KW_CFG_PNR` | 2ee5bea | 25 | 12,270 | +298.4 | +876.7 | +13.0 | +2.3 | 0 | pass |
+| `kw_ingress` | `KW_CFG_PNR` | 6765fa4 | 25 | 12,490 | +315.3 | +877.6 | +17.0 | +3.3 | 0 | pass |
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
 | `kw_state` | `KW_CFG_PNR_STATE` | 8a632a9 | 25 | 29,627 | +165.5 | +490.5 | +28.8 | +16.3 | 0 | pass |
-| `kw_arbiter` | `KW_CFG_PNR_ARBITER` | 5676e97 | 25 | 44,460 | -2.2 | +188.0 | +66.4 | +9.1 | 0 | fail |
+| `kw_arbiter` | `KW_CFG_PNR_ARBITER` | b562638 | 25 | 43,806 | +12.6 | +194.5 | +67.4 | +16.1 | 0 | pass |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).

@@ -530,8 +530,12 @@ the setup uncertainty to hold as well, and the RTL of those units has not change
 25 ps were laid out from commit 2ee5bea, whose RTL of these units is that of 8a632a9, and the
 ``kw_state`` row from commit 486ad58 (the same RTL, with the layout build ``KW_CFG_PNR_STATE`` and
 its utilization). Its first attempt at 25 ps did not finish (see `Layout attempts of kw_state`_).
-``kw_msgsplit`` and ``kw_arbiter`` were laid out with the second line, and the README gives the two
-attempts of ``kw_arbiter``.
+``kw_msgsplit`` and ``kw_arbiter`` were laid out with the second line. The third attempt of
+``kw_arbiter`` has the RTL that gives frame places back at their release, which removed the ring
+head that the second attempt missed on. ``kw_ctx`` and ``kw_ingress`` were laid out again from
+commit 6765fa4, with the reset mend of ``kw_ctx`` and without the false path on the reset of
+``kw_ingress``, and their sign-off times recovery and removal at every asynchronous pin. The times
+of these three rows are of a machine shared with the other layouts and with simulation builds.
 The detailed route of ``kw_extract`` was stopped once in its second pass to free memory, and
 ``make pnr UNIT=kw_extract NUM_CORES=6 PNR_RESUME=1`` ran it again from global route, so its time of
 stages leaves out the stopped route.
@@ -595,20 +599,35 @@ stages leaves out the stopped route.
      - 55 min
      - 15.4 GB
      - fail
+   * - ``kw_arbiter``, third attempt
+     - ``KW_CFG_PNR_ARBITER``
+     - b562638
+     - 25 ps
+     - 43,806
+     - 8,418
+     - +12.6
+     - +194.5
+     - +67.4
+     - +16.1
+     - 0
+     - 119 min
+     - 14.6 GB
+     - pass
    * - ``kw_ctx``
      - ``KW_CFG_PNR``
-     - 2ee5bea
+     - 6765fa4
      - 25 ps
-     - 6,457
-     - 809
-     - +1,525.7
-     - +1,879.5
-     - +26.7
-     - +4.2
+     - 6,455
+     - 816
+     - +1,511.5
+     - +1,869.7
+     - +31.1
+     - +8.3
      - 0
-     - 51 min
-     - 3.1 GB
+     - 35 min
+     - 3.5 GB
      - pass
+
    * - ``kw_node``
      - ``KW_CFG_PNR_REDUCED``
      - 674f59d
@@ -695,18 +714,19 @@ stages leaves out the stopped route.
      - pass
    * - ``kw_ingress``
      - ``KW_CFG_PNR``
-     - 2ee5bea
+     - 6765fa4
      - 25 ps
-     - 12,270
-     - 1,744
-     - +298.4
-     - +876.7
-     - +13.0
-     - +2.3
+     - 12,490
+     - 1,755
+     - +315.3
+     - +877.6
+     - +17.0
+     - +3.3
      - 0
-     - 86 min
-     - 4.7 GB
+     - 60 min
+     - 5.2 GB
      - pass
+
    * - ``kw_extract``
      - ``KW_CFG_PNR_REDUCED``
      - 2ee5bea
@@ -842,7 +862,7 @@ Front-end crossings
 and the payload end (``beat_end_t``) is split 1,400 ps (``kw_ingress``), 400 ps (the line select
 and cut of ``kw_arbiter``) and 980 ps (``kw_msgsplit``). ``kw_ingress`` and ``kw_msgsplit`` meet
 their sides after layout, and so does ``kw_arbiter`` on this path (+28.3 ps) in its second layout,
-which misses on another path. At 300 ps for ``kw_arbiter`` and 1,080 ps for ``kw_msgsplit`` the
+which missed on another path, and in its third, which passes. At 300 ps for ``kw_arbiter`` and 1,080 ps for ``kw_msgsplit`` the
 first layout of ``kw_arbiter`` missed by 42.6 ps here, so 100 ps moved from ``kw_msgsplit``, whose
 layout kept 152.5 ps. The wire between unit floorplans is only in the budgets, and the front-end
 units have been timed together (``kw_front``) only before placement. The ``valid`` and ``start`` fields of ``beat_t`` pass one AND

@@ -238,7 +238,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
 | `kw_state` laid out with two state words | At `KW_CFG_PNR` the unit has 88,132 cells and its detailed route ran out of memory at 23.1 GB, so its layout build `KW_CFG_PNR_STATE` keeps 2 of the 8 state words. Each word's registers keep their loads, but `slot_i` and `readback_i` drive a quarter of their shipped loads. |
-| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the twelve layouts of the table has any. |
+| Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L, except where a first beat of the leading line meets the play of a lagging copy that was preempted before and is not judged yet: that first beat waits, because a frame is preempted at most once. |
 | Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. |

@@ -233,7 +233,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| Figures of earlier RTL | The six layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d. The RTL of `kw_node`, `kw_tree`, `kw_feature`, `kw_binner` and `kw_instcam` has not changed since, while `kw_csr` (50 ps) and `kw_ingress` (25 ps) changed with the second line and their layout rows are of the single-line RTL. |
+| Figures of earlier RTL | The six layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d. The RTL of `kw_node`, `kw_tree`, `kw_feature`, `kw_binner` and `kw_instcam` has not changed since. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
@@ -241,7 +241,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L, except where a first beat of the leading line meets the play of a lagging copy that was preempted before and is not judged yet: that first beat waits, because a frame is preempted at most once. |
-| Second line not signed off | `make pnr UNIT=kw_arbiter` misses WC setup by 2.2 ps after two attempts (see Layout). `kw_ingress` and `kw_csr` have not been laid out again with their second-line changes. |
+| `kw_csr` layout of earlier RTL | The `kw_csr` row is of RTL 674f59d, signed off at 50 ps of hold uncertainty. Its second-line changes and the reset mend of commit 6765fa4 have been synthesized but not laid out again to sign-off. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |

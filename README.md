@@ -198,10 +198,9 @@ row from commit 486ad58 (the same RTL at its own layout build). The first attemp
 25 ps, at `KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` was laid out with
 the second line (commit 5676e97).
 
-`kw_arbiter`, `kw_ingress`, `kw_csr` and `kw_ctx` were laid out again with the RTL that gives a
-frame place back at its release and preempts a frame at most once (commit b562638 for
-`kw_arbiter`), and with the reset mend of `kw_csr` and `kw_ctx` (commit 6765fa4, whose
-`kw_ingress` RTL is unchanged). Their sign-off also times recovery and removal at every
+`kw_arbiter`, `kw_ingress` and `kw_ctx` were laid out again, `kw_arbiter` with the RTL that gives a
+frame place back at its release and preempts a frame at most once (commit b562638), and the other
+two from commit 6765fa4, with the reset mend of `kw_ctx` (the RTL of `kw_ingress` is unchanged). Their sign-off also times recovery and removal at every
 asynchronous reset pin (lines `pnr: <corner> recovery worst slack` and `removal worst slack`), and
 fails when a unit with reset flops has none of these checks. The rows laid out before were signed
 off without these lines. The rows of `kw_arbiter` at commits 0ccfbfd and 5676e97 missed WC setup by

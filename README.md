@@ -168,14 +168,14 @@ counter against a cycle-level merge model in front of the transaction-level mode
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, line `finished with status 0` | commit 47e2315, 2 cores (`taskset -c 0,1`) beside `make gls` on the other six: lint and elaboration pass, 82 of 82 tests (77 top-level at the shipped size and 5 unit testbenches, testbench build 996 s), 16 proofs in 180 s, CI coverage of 1,053 of 1,053 lines, 846 of 850 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (1,202 s). Status 0 in 4,101 s (68.4 minutes). On 8 cores it was last run at commit 60023ae (1,462 s) |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `make -k ci NPROC=3` on a clean clone with an empty `HOME`, lines `PASSED` and `passed` | commit ed5bf99 (the RTL and testbench of this version), on the 8-core machine while two layouts and a synthesis ran: lint and elaboration pass, 85 of 85 tests (80 top-level at the shipped size and 5 unit testbenches, testbench build 972 s), 16 proofs in 187 s, CI coverage of 1,054 of 1,054 lines, 862 of 866 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (772 s), about 61 minutes in all. `.ci/run` itself was last timed at commit 47e2315: 4,101 s on 2 cores (`taskset -c 0,1`) beside `make gls`, and 1,462 s on 8 cores at commit 60023ae |
 | A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
 | The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
 | Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | the 20 `ab_*` tests at seeds 1 and 2 with `smoke` (41 of 41, RTL of b562638 with the merge model of this version). Earlier, at commit 59b3f95: `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
 | Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit 63c469b with the RTL of b562638: 34 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. The case of a frame with a late sequence beat against line-rate frames of the leading line fails with the RTL and model of commit 6765fa4 (B's copy of w started 50 times, longest wait 488 cycles, `LINE_OVERFLOW_B` 46) and passes with this version (one preemption, wait 8, B's copy of w + 4 accepted, no overflow) |
 | A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 43 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` on the RTL of b562638: 182 properties and 36 cover points in 164 s, on a machine shared with layouts |
-| Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,053 of 1,053 lines, 840 of 845 branches, 197 of 197 bins (commit 59b3f95, before one exclusion) |
+| Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,054 of 1,054 lines, 862 of 866 branches, 197 of 197 bins (commit ed5bf99) |
 | Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model with a 52-beat datagram and 5-beat frames 12 cycles apart). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |

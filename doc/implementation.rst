@@ -532,10 +532,13 @@ the setup uncertainty to hold as well, and the RTL of those units has not change
 its utilization). Its first attempt at 25 ps did not finish (see `Layout attempts of kw_state`_).
 ``kw_msgsplit`` and ``kw_arbiter`` were laid out with the second line. The third attempt of
 ``kw_arbiter`` has the RTL that gives frame places back at their release, which removed the ring
-head that the second attempt missed on. ``kw_ctx`` and ``kw_ingress`` were laid out again from
-commit 6765fa4, with the reset mend of ``kw_ctx`` and without the false path on the reset of
-``kw_ingress``, and their sign-off times recovery and removal at every asynchronous pin. The times
-of these three rows are of a machine shared with the other layouts and with simulation builds.
+head that the second attempt missed on. ``kw_csr``, ``kw_ctx`` and ``kw_ingress`` were laid out again
+from commit 6765fa4, with the reset mend of ``kw_csr`` and ``kw_ctx``, the second-line changes of
+``kw_csr`` and without the false path on the reset of ``kw_ingress``, and their sign-off times
+recovery and removal at every asynchronous pin. The detailed route of ``kw_csr`` was stopped once to
+free memory and ran again from global route with ``PNR_RESUME=1``, so its time of stages counts
+both runs. The times of these four rows are of a machine shared with the other layouts and with
+simulation builds.
 The detailed route of ``kw_extract`` was stopped once in its second pass to free memory, and
 ``make pnr UNIT=kw_extract NUM_CORES=6 PNR_RESUME=1`` ran it again from global route, so its time of
 stages leaves out the stopped route.
@@ -686,18 +689,19 @@ stages leaves out the stopped route.
      - pass
    * - ``kw_csr``
      - ``KW_CFG_PNR``
-     - 674f59d
-     - 50 ps
-     - 25,250
-     - 2,994
-     - +1,367.0
-     - +1,762.6
-     - +54.5
-     - +4.6
+     - 6765fa4
+     - 25 ps
+     - 40,629
+     - 5,170
+     - +728.3
+     - +1,519.2
+     - +48.6
+     - +9.8
      - 0
-     - 144 min
-     - 6.3 GB
+     - 88 min
+     - 11.8 GB
      - pass
+
    * - ``kw_instcam``
      - ``KW_CFG_PNR_REDUCED``
      - 674f59d

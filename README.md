@@ -198,9 +198,11 @@ row from commit 486ad58 (the same RTL at its own layout build). The first attemp
 25 ps, at `KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` was laid out with
 the second line (commit 5676e97).
 
-`kw_arbiter`, `kw_ingress` and `kw_ctx` were laid out again, `kw_arbiter` with the RTL that gives a
-frame place back at its release and preempts a frame at most once (commit b562638), and the other
-two from commit 6765fa4, with the reset mend of `kw_ctx` (the RTL of `kw_ingress` is unchanged). Their sign-off also times recovery and removal at every
+`kw_arbiter`, `kw_ingress`, `kw_csr` and `kw_ctx` were laid out again, `kw_arbiter` with the RTL
+that gives a frame place back at its release and preempts a frame at most once (commit b562638),
+and the other three from commit 6765fa4, with the reset mend of `kw_csr` and `kw_ctx` and the
+second-line changes of `kw_csr` (the RTL of `kw_ingress` is unchanged). The detailed route of
+`kw_csr` was stopped once to free memory and run again from global route with `PNR_RESUME=1`. Their sign-off also times recovery and removal at every
 asynchronous reset pin (lines `pnr: <corner> recovery worst slack` and `removal worst slack`), and
 fails when a unit with reset flops has none of these checks. The rows laid out before were signed
 off without these lines. The rows of `kw_arbiter` at commits 0ccfbfd and 5676e97 missed WC setup by
@@ -217,7 +219,7 @@ any row.
 | `kw_tree` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 20,749 | +328.9 | +665.7 | +54.3 | +4.6 | 0 | pass |
 | `kw_feature` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,924 | +767.5 | +1,545.9 | +49.3 | +6.7 | 0 | pass |
 | `kw_binner` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 25,269 | +600.5 | +1,401.6 | +63.4 | +14.1 | 0 | pass |
-| `kw_csr` | `KW_CFG_PNR` | 674f59d | 50 | 25,250 | +1,367.0 | +1,762.6 | +54.5 | +4.6 | 0 | pass |
+| `kw_csr` | `KW_CFG_PNR` | 6765fa4 | 25 | 40,629 | +728.3 | +1,519.2 | +48.6 | +9.8 | 0 | pass |
 | `kw_instcam` | `KW_CFG_PNR_REDUCED` | 674f59d | 50 | 34,988 | +153.1 | +730.3 | +47.8 | +6.6 | 0 | pass |
 | `kw_ingress` | `KW_CFG_PNR` | 6765fa4 | 25 | 12,490 | +315.3 | +877.6 | +17.0 | +3.3 | 0 | pass |
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
@@ -232,7 +234,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 
 | Item | Reason |
 |---|---|
-| Figures of earlier RTL | The six layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d. The RTL of `kw_node`, `kw_tree`, `kw_feature`, `kw_binner` and `kw_instcam` has not changed since. |
+| Figures of earlier RTL | The five layout rows at 50 ps and the synthesis rows of release 1.0 are of RTL 674f59d. The RTL of `kw_node`, `kw_tree`, `kw_feature`, `kw_binner` and `kw_instcam` has not changed since. |
 | Fan-out beyond the register copies | `make fanout` fails on 26,361 drivers (RTL 674f59d) whose loads grow with features, types, descriptors, lanes or state words, which the reduced layout builds shrink, so these nets are timed only before placement, by `make synth-unit` at the shipped size. |
 | CAM to state RAM crossing before placement | `kw_instcam` misses its side by 127.2 ps in `make synth-unit`, because its unsized x1 output gate drives the 93.7 fF of 20 RAM address pins, and its layout sizes that gate and passes. |
 | Crossings timed per unit | The wire between unit floorplans is only in the crossing budgets, and the front end has been timed whole (`kw_front`) only before placement. |
@@ -240,7 +242,6 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L, except where a first beat of the leading line meets the play of a lagging copy that was preempted before and is not judged yet: that first beat waits, because a frame is preempted at most once. |
-| `kw_csr` layout of earlier RTL | The `kw_csr` row is of RTL 674f59d, signed off at 50 ps of hold uncertainty. Its second-line changes and the reset mend of commit 6765fa4 have been synthesized but not laid out again to sign-off. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |

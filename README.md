@@ -169,8 +169,8 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Check | Measured by, log line | Figure |
 |---|---|---|
 | Lint, elaboration, tests, proofs, CI coverage and mutants | `make -k ci NPROC=3` on a clean clone with an empty `HOME`, lines `PASSED` and `passed` | commit ed5bf99 (the RTL and testbench of this version), on the 8-core machine while two layouts and a synthesis ran: lint and elaboration pass, 85 of 85 tests (80 top-level at the shipped size and 5 unit testbenches, testbench build 972 s), 16 proofs in 187 s, CI coverage of 1,054 of 1,054 lines, 862 of 866 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (772 s), about 61 minutes in all. `.ci/run` itself was last timed at commit 47e2315: 4,101 s on 2 cores (`taskset -c 0,1`) beside `make gls`, and 1,462 s on 8 cores at commit 60023ae |
-| A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, generator of this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
-| The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
+| A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, before the rule that preempts a frame at most once, not run again with this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
+| The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95, not run again with this version), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
 | Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | the 20 `ab_*` tests at seeds 1 and 2 with `smoke` (41 of 41, RTL of b562638 with the merge model of this version). Earlier, at commit 59b3f95: `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
 | Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit 63c469b with the RTL of b562638: 34 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. The case of a frame with a late sequence beat against line-rate frames of the leading line fails with the RTL and model of commit 6765fa4 (B's copy of w started 50 times, longest wait 488 cycles, `LINE_OVERFLOW_B` 46) and passes with this version (one preemption, wait 8, B's copy of w + 4 accepted, no overflow) |
 | A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |

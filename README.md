@@ -181,7 +181,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,540 cells, 4,769 flops, 12 RAM tiles, +147.5 ps (its side of the payload-end crossing, commit b562638), E0 +256.2 ps, E1 +370.4 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
 | Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | pass at commit b562638, WC setup +12.6 ps, 0 router violations, peak memory 14.6 GB (see Layout). The two attempts before (0ccfbfd and 5676e97) missed WC setup |
-| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 47e2315): netlist of 741,702 cells, 74,657 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown |
+| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 38696b8, the RTL of this version): netlist of 744,917 cells, 74,691 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown. Synthesis 3,344 s, flatten 315 s at 8.7 GB, Verilator build 1,497 s at 9.5 GB on a machine shared with a layout |
 
 ### Layout
 

@@ -211,11 +211,13 @@ module kw_arbiter
   // A play dropped in the cycle of its first beat leaves the stream free
   assign abort = holder_q && holder_play_q && play_abort[holder_line_q];
   assign free = !holder_q || abort;
-  // A play of a frame that was preempted before runs on, and the leading line waits behind it
+  // A play of a frame that was preempted before runs on, and the leading line waits behind it.
+  // Such a play starts only after its number was checked, so its twin was not accepted then.
   assign holder_preempted = holder_play_q && play_preempted[holder_line_q];
   assign preemptable = holder_q && !holder_single_q && !holder_judged_q && !holder_preempted &&
       !abort;
-  // Both lines can pass only when neither has a frame waiting ahead of its first beat
+  // Both lines can pass only when neither has a frame waiting ahead of its first beat. A one-beat
+  // frame never preempts.
   assign both_start = &(port_start & ~waiting);
 
   for (genvar l = 0; l < Lines; l++) begin : g_take
@@ -224,8 +226,8 @@ module kw_arbiter
 
     assign leading = lead_q == 1'(l);
     assign pass = port_start[l] && !waiting[l] && free && (!both_start || leading);
-    assign preempt[l] = dual[l] && port_start[l] && !waiting[l] && leading && preemptable &&
-        holder_line_q != 1'(l);
+    assign preempt[l] = dual[l] && port_start[l] && !line_beat[l].last && !waiting[l] && leading &&
+        preemptable && holder_line_q != 1'(l);
     assign take[l] = dual[l] ? pass || preempt[l] : port_start[l];
   end
 

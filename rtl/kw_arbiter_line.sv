@@ -247,7 +247,9 @@ module kw_arbiter_line
   // Pick the oldest waiting frame that can still be played, in arrival order. A frame that is
   // errored, already received, without a channel, past the longest size or of a disabled line is
   // released at the next edge at the latest, so it is passed over. Its place can be allocated
-  // again after that edge, so a play started from it would read another frame.
+  // again after that edge, so a play started from it would read another frame. A frame that was
+  // preempted before is played only from the cycle in which its number is checked for an earlier
+  // copy, so that a copy whose twin was accepted is dropped there instead of played.
   logic         [    Frames-1:0] playable;
   logic         [    Frames-1:0] play_first;
   logic                          wait_valid;
@@ -255,6 +257,7 @@ module kw_arbiter_line
 
   for (genvar k = 0; k < Frames; k++) begin : g_playable
     assign playable[k] = enable_i && held_q[k] && !stream_q[k] && !errored_q[k] &&
+        (!preempted_q[k] || numbered_q[k]) &&
         !(port_error && end_entry_q == EntryWidth'(k)) &&
         !received_drop_i[k] &&
         !(overlong && port_entry_q == EntryWidth'(k)) &&
@@ -809,5 +812,13 @@ module kw_arbiter_line
   endproperty
   a_play_preempted :
   assert property (p_play_preempted);
+
+  // A frame preempted before starts its play only once its number has been checked
+  property p_preempted_play_numbered;
+    @(posedge clk) disable iff (!rst_n) play_start_i && preempted_q[wait_entry] |-> numbered_q[wait_entry] &&
+        received_check_o[wait_entry];
+  endproperty
+  a_preempted_play_numbered :
+  assert property (p_preempted_play_numbered);
 
 endmodule

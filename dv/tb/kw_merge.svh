@@ -930,7 +930,11 @@ class kw_merge;
         foreach (waiting[i]) begin
           if (waiting[i].line == l && (oldest == null || waiting[i].first_edge() < oldest.first_edge())) oldest = waiting[i];
         end
-        if (oldest != null && oldest.first_edge() + play_delay <= now) frame = oldest;
+        // A frame preempted before is a candidate only from two edges after its sequence beat,
+        // when rule 8 has checked its number
+        if (oldest != null && oldest.first_edge() + play_delay <= now &&
+            (!oldest.preempted || oldest.numbered() && oldest.capture[oldest.sequence_beat] <= now - 2))
+          frame = oldest;
       end
 
       // A first candidate whose 97th beat arrives at this edge is dropped, and no play starts here,

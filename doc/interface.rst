@@ -462,8 +462,8 @@ Second line
 The feed can arrive on two lines from two MACs, line A on ``s_axis`` and line B on ``s_axis_b``.
 Both lines carry the same datagrams with the same sequence numbers, skewed by a delay that can
 change at any time, and either line can lose or corrupt a datagram that the other delivers. The
-block merges the two lines into one merged stream, takes the first good copy of every datagram and
-drops the other copy. Everything that this page says about beats transferred on ``s_axis``
+block merges the two lines into one merged stream, takes the first good copy of every datagram that
+is not dropped for a full buffer (see `Buffers`_) and drops the other copy. Everything that this page says about beats transferred on ``s_axis``
 (delineation, latency, errored frames, swaps) applies to the merged stream, with the edge at which
 a beat enters the merged stream in place of the edge at which it is transferred.
 
@@ -602,7 +602,9 @@ come first, and then the rules are applied in this order.
 
 1. Play. A play can start at edge e when the stream is free at e and the last merged beat of the
    frame that held the stream before is at or before e - G. The candidates are the waiting frames
-   whose first beat was captured at e - P or before. The frames of the line that leads at edge
+   whose first beat was captured at e - P or before. A frame that has been preempted before (rule 3)
+   is a candidate only from edge k + 2, where k is the capture edge of its sequence beat at its
+   port, so rule 8 drops it there first when its twin has been accepted. The frames of the line that leads at edge
    e - 1 go before those of the other line, and the frames of one line go in the order in which
    they arrived. The first candidate in this order starts playing at e. Beat i of a played frame
    enters at the later of the edge after its beat i - 1 entered and the capture edge of beat i
@@ -729,16 +731,15 @@ The record's timestamp is the ``tuser`` of the first beat of the accepted copy a
 A frame waits only when it meets the other line's frame in the merged stream. With identical lines,
 whatever their skew, and no loss or corruption, every record leaves exactly L after its trigger beat
 on the port that delivered the accepted copy, as long as the lead stays on the line whose copies
-arrive first and no first beat of the leading line meets the play of a copy of the other line that
-has been preempted before and is not judged yet. Such a first beat waits (rule 3 of
-`Merged stream`_), so its records are delayed by the rest of that play up to its verdict and G. A
-record can also be delayed when one line delivers a datagram that the other lost or corrupted, and
-while the lead moves to the other line, because one scoring pipeline cannot take two new frames at
-once. ``LINE_DELAYED`` counts, per line, the frames judged new after being played. ``LONGEST_WAIT``
-holds the largest wait, in cycles, of the sequence beat of such a frame. The wait never grows along
-a played frame, because it catches up with its port whenever the port pauses, down to a wait of P.
-The wait of the sequence beat therefore bounds the wait of every trigger beat of the frame. This
-limit of the dual-line mode is listed among the known issues.
+arrive first. A copy of the other line that the leading line preempts is then dropped by rule 8 of
+`Merged stream`_ before it can be played. A record can be delayed when one line delivers a datagram
+that the other lost or corrupted, and while the lead moves to the other line, because one scoring
+pipeline cannot take two new frames at once. ``LINE_DELAYED`` counts, per line, the frames judged
+new after being played. ``LONGEST_WAIT`` holds the largest wait, in cycles, of the sequence beat of
+such a frame. The wait never grows along a played frame, because it catches up with its port
+whenever the port pauses, down to a wait of P. The wait of the sequence beat therefore bounds the
+wait of every trigger beat of the frame. This limit of the dual-line mode is listed among the known
+issues.
 
 The copy that follows an errored copy of the leading line is delayed in this way. Until rule 3 of
 `The lead`_ moves the lead, that is, up to two edges after the later of the errored last beat and

@@ -22,8 +22,8 @@ L = 10 cycles after the beat that completes the message's trigger field. The tar
 - Ethernet II with one optional 802.1Q tag, IPv4 with options and header checksum, UDP, and a
   16-entry port and group filter. The MAC is never stalled.
 - A second line on `s_axis_b` with A/B arbitration. A window of 64 sequence numbers per filter
-  entry picks the first good copy of every datagram for one merged stream and drops duplicates,
-  stale copies and copies that the other line cut. Each line has a buffer of 256 beats and
+  entry picks, for one merged stream, the first good copy of every datagram that is not dropped for
+  a full buffer, and drops duplicates, stale copies and copies that the other line cut. Each line has a buffer of 256 beats and
   4 frames in RAM, the lead follows the line whose copies arrive first, and an idle timer per line
   raises a line-down interrupt. With line B disabled, as after reset, the block behaves as the
   single-line engine, cycle for cycle. A frame that waits behind the other line's frame leaves

@@ -206,7 +206,7 @@ Line arbiter unit testbench
 ``kw_ingress`` presents them, and predicts each case with the merge model. After every edge it
 compares the merged beat with its frame status, ``ingress_taken`` and every per-line counter and
 ``LOST`` with the model. ``LINE_STATUS``, the windows and ``LONGEST_WAIT`` are compared at the end
-of a case. The 34 directed cases place frames at the edges where the merge rules change an outcome
+of a case. The 37 directed cases place frames at the edges where the merge rules change an outcome
 (``tb_arbiter_cases.svh``), and random seeds 1 to 20 draw skew, loss, errors and channels.
 ``+seed_first=n +seed_count=m`` runs other seeds, and ``+case=text`` runs the cases whose name
 contains the text. A case stops at its first mismatch.
@@ -253,6 +253,28 @@ sends every datagram 60 cycles after line A's slot. B's copy of w has 6 beats an
 beat at beat 5. The case requires that this copy is cut at least once and accepted in the end. It
 prints how often the copy's play started and was cut, its wait, whether B's copy of w + 4 was
 accepted, and ``LINE_OVERFLOW`` of B.
+
+The cases ``preempted copy of the lagging line with its twin accepted`` and ``preempted copy of
+the lagging line that the leading line lost`` send identical lines of one channel, with line B 100
+cycles behind line A and 5-beat frames every 11 to 15 cycles. Datagram n has 7 beats and its
+sequence beat at beat 5. Edges are counted from the first beat of B's copy of n, which passes
+through at edge 0 and is preempted at edge 1 by A's frame of n + 7. Its sequence beat is captured
+at edge 6, and A's frame of n + 8 starts at edge 12. Every other copy of B starts two edges after
+a first beat of A. In the first case, B's copy of n must be dropped at edge 8 by rule 8 without
+being played, every beat of line A must have wait 0, ``LINE_CUT`` of B must be 1, and
+``LINE_DELAYED`` of A and ``LONGEST_WAIT`` must be 0. In the second case line A loses n. B's copy
+must then be preempted once, start its play at edge 8 (the later of k + 2 and G edges after the
+last beat of the frame that preempted it), be accepted, and wait at least P and at most 8 cycles
+on every beat, with ``LONGEST_WAIT`` equal to the wait of its sequence beat. Both cases require
+that the lead never moves and that nothing overflows.
+
+The case ``runt of the leading line against a passing frame`` runs 15 rounds. In each round line
+A leads and loses a datagram that line B then delivers in a frame of 4, 5 or 6 beats with its
+sequence beat at beat 3, on a free stream from edge 0. A runt of line A follows at edge 0, 1, 2, 3
+or 4. B's frame must never be cut and must be accepted whole. The runt must pass only where the
+stream is free, which is at edge 0 (both first beats can pass and the leading line wins, so B's
+frame is played with wait P) and at edge 4 behind a 4-beat frame. Everywhere else it must be
+dropped, and B's frame must pass through with wait 0.
 
 Running
 -------

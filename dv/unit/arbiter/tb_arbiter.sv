@@ -97,6 +97,11 @@ module tb_arbiter;
   localparam int CaseStarvedPlay = 32;
   localparam int StarvedDatagrams = 60;
   localparam int StarvedIndex = 5;
+  localparam int CaseLaggingDuplicate = 33;
+  localparam int CaseLaggingOnlyCopy = 34;
+  localparam int CaseRunt = 35;
+  localparam int LaggingBefore = 14;
+  localparam int LaggingAfter = 14;
 
   // A mismatch that a marked case expects at every edge from first to last after its reset, where
   // the unit shows seen and the model expected. CaseEnd stands for the last edge of the case.
@@ -920,6 +925,11 @@ module tb_arbiter;
     add_entry("plays around the no-channel edge", 2'b11, 0, CaseNoChannelPlay);
     add_entry("play of a late sequence beat against the leading line at line rate", 2'b11, 0,
               CaseStarvedPlay);
+    add_entry("preempted copy of the lagging line with its twin accepted", 2'b11, 0,
+              CaseLaggingDuplicate);
+    add_entry("preempted copy of the lagging line that the leading line lost", 2'b11, 0,
+              CaseLaggingOnlyCopy);
+    add_entry("runt of the leading line against a passing frame", 2'b11, 0, CaseRunt);
 
     // Random cases on fixed seeds, 1 to 20 unless seed_first and seed_count say otherwise
     if ($test$plusargs("random_only")) entries.delete();

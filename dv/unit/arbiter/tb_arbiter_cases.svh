@@ -28,6 +28,9 @@ class tb_case;
   // holder before it, and the frame at the other port or waiting on the other line. The case of a
   // preempted holder without a number keeps the holder twice and the frame that preempts it.
   kw_merge_frame          limit_frames        [$][3];
+  // Runt rounds: line B's frame, line A's runt and the runt's edge after B's first beat
+  kw_merge_frame          runt_frames         [$][2];
+  int                     runt_offsets        [$];
 
   static function bit [31:0] random32();
     return $urandom;
@@ -48,6 +51,8 @@ class tb_case;
     by_model.delete();
     settings.delete();
     limit_frames.delete();
+    runt_frames.delete();
+    runt_offsets.delete();
   endfunction
 
   // Framing and filters of the case, the same on both lines
@@ -73,7 +78,8 @@ class tb_case;
     sequence_wide = 1'($urandom_range(1));
     sequence_offset = 8'($urandom_range(int'(case_gcfg.header_length) - (sequence_wide ? 8 : 4)));
     sequence_big_endian = 1'($urandom_range(1));
-    if (which inside {CaseStarvedPlay, CaseDisableHolder, CaseDisableFirstBeat}) begin
+    if (which inside {CaseStarvedPlay, CaseDisableHolder, CaseDisableFirstBeat, CaseLaggingDuplicate,
+                      CaseLaggingOnlyCopy, CaseRunt}) begin
       sequence_wide = 1'b0;
       sequence_offset = '0;
       sequence_big_endian = 1'b0;
@@ -1009,6 +1015,73 @@ class tb_case;
         end
       end
 
+      // Identical lines of one channel, B 100 cycles behind A, 5-beat frames around datagram n,
+      // whose 7 beats carry the sequence beat at beat 5. Every copy of B but n's starts two edges
+      // after a first beat of A. B's copy of n starts at edge 0 on a free stream, and A's frames of
+      // n + 7 (edge 1) and n + 8 (edge 12) meet it. Line A loses n in the second case.
+      CaseLaggingDuplicate, CaseLaggingOnlyCopy: begin
+        longint origin;
+        longint slot_edges[7] = '{-86, -71, -57, -42, -28, -13, 1};
+
+        origin = reset_edge + 310;
+        for (int j = -LaggingBefore; j <= LaggingAfter; j++) begin
+          longint first_a;
+          longint edges[$];
+          int unsigned pattern[$];
+          int cycle;
+          tb_datagram datagram;
+
+          if (j == 0) begin
+            datagram = new_datagram(0, number + LaggingBefore, 7, 0, 66);
+            first_a = origin - 100;
+            pattern = '{0, 1, 2, 3, 4, 6, 7};
+          end else begin
+            datagram = new_datagram(0, number + 32'(LaggingBefore + j), 5, 0, 42);
+            // Repeat A's slots every 7 datagrams and 98 cycles, so that B's copy of m, 100 cycles
+            // later, starts two edges after A's first beat of m + 7
+            cycle = (j + 69) / 7 - 10;
+            first_a = origin + slot_edges[(j+69)%7] + 98 * longint'(cycle);
+            pattern = '{0, 1, 2, 3, 4};
+          end
+          foreach (pattern[k]) edges.push_back(first_a + longint'(pattern[k]));
+          if (j != 0 || which == CaseLaggingDuplicate) void'(add_copy(0, datagram, edges, 0));
+          foreach (edges[k]) edges[k] += 100;
+          void'(add_copy(1, datagram, edges, 0));
+        end
+      end
+
+      // Line A leads and loses a datagram that line B then delivers in a frame of 4 to 6 beats with
+      // its sequence beat at beat 3, on a free stream from edge 0. A runt of line A follows at edge
+      // 0 to 4, once for each length.
+      CaseRunt: begin
+        for (int round = 0; round < 15; round++) begin
+          longint base;
+          longint edges[$];
+          tb_datagram datagram;
+          tb_frame passing;
+          tb_frame runt;
+          int offset;
+
+          base = (line_end(0) > line_end(1) ? line_end(0) : line_end(1)) + 40;
+          datagram = new_datagram(0, number, 5, 0, 42);
+          line_edges(base, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+          datagram = new_datagram(0, number + 2, 5, 0, 42);
+          line_edges(base + 10, datagram.beats, 100, edges);
+          void'(add_copy(0, datagram, edges, 0));
+
+          datagram = new_datagram(0, number + 1, 4 + round / 5, 0, 42);
+          line_edges(base + 40, datagram.beats, 100, edges);
+          passing = add_copy(1, datagram, edges, 0);
+          offset = round % 5;
+          edges = '{base + 40 + longint'(offset)};
+          runt = add_copy(0, new_datagram(-1, random32(), 4), edges, 0, 1);
+          runt_frames.push_back('{passing.model, runt.model});
+          runt_offsets.push_back(offset);
+          number += 3;
+        end
+      end
+
       // Single-line traffic, the second line enabled in a quiet gap, then line B alone
       CaseEnable: begin
         sparse();
@@ -1169,6 +1242,115 @@ class tb_case;
         // Every place of line B is free again in time for B's copy of w + 4.
         reached = starved.cuts == 1 && starved.accepted() && starved.wait_of(0) <= 8 &&
             fifth.accepted() && b[MERGE_OVERFLOWS] == 0;
+      end
+      CaseLaggingDuplicate, CaseLaggingOnlyCopy: begin
+        kw_merge_frame copy_b;
+        kw_merge_frame preempting;
+        kw_merge_frame meeting;
+        longint origin;
+        longint sequence_edge;
+        longint longest_beat;
+        longint waited_a;
+        longint copies;
+
+        // Find B's copy of n and A's frames of n + 7 and n + 8
+        waited_a = 0;
+        foreach (model.frames[i]) begin
+          kw_merge_frame frame;
+
+          frame = model.frames[i];
+          if (frame.line == 1 && frame.number == first_number + LaggingBefore) copy_b = frame;
+          if (frame.line == 0 && frame.number == first_number + LaggingBefore + 7) preempting = frame;
+          if (frame.line == 0 && frame.number == first_number + LaggingBefore + 8) meeting = frame;
+          if (frame.line == 0) foreach (frame.merged[k]) waited_a += frame.merged[k] != frame.capture[k];
+        end
+        origin = copy_b.first_edge();
+        copies = longint'(LaggingBefore) + longint'(LaggingAfter) + 1;
+        sequence_edge = copy_b.capture[copy_b.sequence_beat];
+        longest_beat = 0;
+        foreach (copy_b.merged[k]) begin
+          if (copy_b.wait_of(k) > longest_beat) longest_beat = copy_b.wait_of(k);
+        end
+        $display("[tb_arbiter] %s: B's copy of n started %0d times, cut %0d times, latest start at edge %0d, %s at edge %0d, sequence beat captured at edge %0d, longest beat wait %0d; A's copy of n + 8 wait %0d; beats of A that waited %0d; LINE_CUT_B %0d, LINE_DUPLICATE_B %0d, LINE_DELAYED_A %0d, LINE_DELAYED_B %0d, LONGEST_WAIT %0d",
+                 name, copy_b.passes, copy_b.cuts, copy_b.merged[0] - origin, copy_b.verdict.name(),
+                 copy_b.verdict_edge - origin, sequence_edge - origin, longest_beat,
+                 meeting.wait_of(0), waited_a, b[MERGE_CUTS], b[MERGE_DUPLICATES], a[MERGE_DELAYED],
+                 b[MERGE_DELAYED], model.longest_wait);
+
+        // Edges of the stimulus, one preemption and no lead move or overflow
+        reached = 1;
+        reached &= meets(name, "first edge of A's frame of n + 7", preempting.first_edge() - origin, 1);
+        reached &= meets(name, "first edge of A's frame of n + 8", meeting.first_edge() - origin, 12);
+        reached &= meets(name, "capture edge of B's sequence beat of n", sequence_edge - origin, 6);
+        reached &= meets(name, "cuts of B's copy of n", longint'(copy_b.cuts), 1);
+        reached &= meets(name, "LINE_CUT_B", b[MERGE_CUTS], 1);
+        reached &= meets(name, "lead moves", longint'(model.lead_moves), 0);
+        reached &= meets(name, "LINE_OVERFLOW of both lines", a[MERGE_OVERFLOWS] + b[MERGE_OVERFLOWS], 0);
+        if (which == CaseLaggingDuplicate) begin
+          // Rule 8 drops B's copy at k + 2 before any play of it, so no frame of A waits
+          reached &= meets(name, "B's copy of n dropped as received", longint'(copy_b.received_drop), 1);
+          reached &= meets(name, "B's copy of n played", longint'(copy_b.played), 0);
+          reached &= meets(name, "drop edge of B's copy of n", copy_b.verdict_edge - origin, 8);
+          reached &= meets(name, "wait of A's frame of n + 8", meeting.wait_of(0), 0);
+          reached &= meets(name, "beats of A that waited", waited_a, 0);
+          reached &= meets(name, "LINE_DUPLICATE_B", b[MERGE_DUPLICATES], copies);
+          reached &= meets(name, "LINE_DELAYED_A", a[MERGE_DELAYED], 0);
+          reached &= meets(name, "LONGEST_WAIT", model.longest_wait, 0);
+        end else begin
+          longint start;
+
+          // The copy that must be played starts at the later of k + 2 and G edges after the last
+          // beat of the frame that preempted it, edge 8, and its wait never grows from there
+          start = sequence_edge + 2;
+          if (preempting.end_merged + PlayGap > start) start = preempting.end_merged + PlayGap;
+          reached &= meets(name, "B's copy of n accepted", longint'(copy_b.accepted()), 1);
+          reached &= meets(name, "starts of B's copy of n", longint'(copy_b.passes), 2);
+          reached &= meets(name, "play start of B's copy of n", copy_b.merged[0] - origin, start - origin);
+          reached &= meets(name, "longest beat wait of B's copy of n", longest_beat, start - origin);
+          reached &= meets(name, "shortest beat wait of B's copy of n at least P",
+                           longint'(copy_b.wait_of(copy_b.beats() - 1) >= PlayDelay), 1);
+          reached &= meets(name, "LONGEST_WAIT", model.longest_wait, copy_b.wait_of(copy_b.sequence_beat));
+          reached &= meets(name, "LINE_ACCEPTED_B", b[MERGE_ACCEPTED], 1);
+        end
+      end
+      CaseRunt: begin
+        longint played;
+
+        // Each runt passes only where the stream is free: at edge 0, where the leading line wins
+        // the tie, and after the last beat of B's frame
+        played = 0;
+        reached = meets(name, "rounds", longint'(runt_frames.size()), 15);
+        foreach (runt_frames[i]) begin
+          kw_merge_frame passing;
+          kw_merge_frame runt;
+          string round;
+          string outcome;
+          bit free;
+
+          passing = runt_frames[i][0];
+          runt = runt_frames[i][1];
+          round = $sformatf("B's frame of %0d beats, runt at edge %0d", passing.beats(), runt_offsets[i]);
+          free = runt_offsets[i] == 0 || runt_offsets[i] >= int'(passing.beats());
+          played += longint'(passing.played);
+          outcome = "kept";
+          if (runt.merged[0] == runt.first_edge()) outcome = "passed";
+          else if (runt.state == MERGE_DROPPED) outcome = "dropped";
+          $display("[tb_arbiter] %s: %s: frame started %0d times, cut %0d times, %s, first beat wait %0d; runt %s",
+                   name, round, passing.passes, passing.cuts, passing.verdict.name(),
+                   passing.wait_of(0), outcome);
+          reached &= meets(name, {round, ", starts of B's frame"}, longint'(passing.passes), 1);
+          reached &= meets(name, {round, ", B's frame accepted"}, longint'(passing.accepted()), 1);
+          reached &= meets(name, {round, ", B's last beat entered"}, longint'(passing.merged[passing.beats()-1] >= 0), 1);
+          reached &= meets(name, {round, ", wait of B's frame"}, passing.wait_of(0),
+                           runt_offsets[i] == 0 ? PlayDelay : 0);
+          reached &= meets(name, {round, ", runt passed"}, longint'(runt.merged[0] == runt.first_edge()),
+                           longint'(free));
+        end
+        reached &= meets(name, "LINE_CUT_B", b[MERGE_CUTS], 0);
+        reached &= meets(name, "LINE_DELAYED_B", b[MERGE_DELAYED], played);
+        reached &= meets(name, "played frames of B", played, 3);
+        reached &= meets(name, "LINE_DELAYED_A", a[MERGE_DELAYED], 0);
+        reached &= meets(name, "lead moves", longint'(model.lead_moves), 0);
       end
       CaseNoChannelPlay: begin
         int unsigned entered[$];
@@ -1350,6 +1532,13 @@ class tb_case;
 
     for (int unsigned k = 0; k < beats; k++) edges.push_back(first + k);
     return m.add_frame(line, edges, 0, beats > 5 ? 3 : 2, number, fcs_error);
+  endfunction
+
+  // Report a direct expectation of a case that the prediction misses
+  function bit meets(string name, string what, longint seen, longint expected);
+    if (seen == expected) return 1;
+    $display("[tb_arbiter] %s: %s is %0d, expected %0d", name, what, seen, expected);
+    return 0;
   endfunction
 
   function int differs(string what, longint seen, longint expected);

@@ -815,6 +815,31 @@ Tests
        arrival order (``expect_places_out_of_order``). Only short datagrams are lost or
        corrupted, because while the other line's copy of a long one plays, the leading line can
        deliver more frames than its 4 places hold
+   * - ``ab_skew_options``
+     - channel 0 alone, identical datagrams on both lines at the 25 Gb/s line rate, line B 96 to
+       105 cycles behind line A, about 300 datagrams in rounds. A round opens with a datagram whose
+       IPv4 options (IHL 15) make it 7 beats long with its sequence beat at beat 6, some with an
+       802.1Q tag. Line A then carries 5-beat frames (IHL 5 to 8, a quarter tagged), so that a
+       frame of 4 or 5 beats starts 1 or 2 edges after line B's copy of that datagram and the next
+       one follows at the line rate. Between rounds come 1 to 4 datagrams of random size (1 to 8
+       messages of 16 to 119 bytes, half with IPv4 options, a quarter tagged); two seeds
+     - Without the merge model, the test reads ``LINE_DELAYED`` and ``LINE_OVERFLOW`` of both lines
+       and ``LONGEST_WAIT``, which must be 0, and the lead in ``LINE_STATUS``, which must be line A,
+       and requires every record to leave exactly L after the capture of its trigger beat at its
+       own port. It also requires ``LINE_CUT_B`` above 0 and at least one line-B copy cut by a
+       frame short enough that the copy could start a play before rule 8 of the merge can drop it,
+       with a first beat of line A during that play. ``no_loss`` and no wait over the whole run
+       (``no_wait_from0``)
+   * - ``ab_runt_preempt``
+     - channel 0 alone, 20 rounds with line A leading. In each, line B alone carries a datagram of 4
+       to 6 beats (sequence beat 3) on a free stream, and line A a one-beat frame of 14 to 16 bytes
+       0, 1, 2, 3 or 4 edges after its first beat, four rounds at each edge. A datagram of line A
+       alone before each round brings the lead back to line A; two seeds
+     - A runt never preempts. Without the merge model, the test reads ``LINE_CUT`` of both lines,
+       which must be 0, ``LINE_DELAYED_B`` and ``LONGEST_WAIT``, which must be the number of rounds
+       with the runt in the same edge and 2, and requires every record to leave exactly L after its
+       trigger beat at its own port, or L + 2 for line B's datagram of a round with the runt in the
+       same edge, which waits behind the runt. ``no_loss``
 
 Targets
 -------

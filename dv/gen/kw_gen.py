@@ -2452,6 +2452,143 @@ def gen_ab_line_rate(rng, count=600):
     return feed, stim
 
 
+def frame_of_beats(lines, beats, number, options=0, vlan=None):
+    """A datagram frame of channel 0 with exactly this many beats, its payload split into messages
+    of at least 16 bytes."""
+    rng = lines.rng
+    fixed = payload_offset(vlan, options) + lines.prof.framing.hdr_len
+    low = max(BEAT * (beats - 1) + 1 - fixed, MIN_MSG)
+    high = BEAT * beats - fixed
+    assert low <= high, (beats, options, vlan)
+    total = rng.randrange(low, high + 1)
+    count = rng.randrange(1, min(MAX_MSGS, total // MIN_MSG) + 1)
+    lengths = [MIN_MSG] * count
+    for _ in range(total - MIN_MSG * count):
+        lengths[rng.randrange(count)] += 1
+    messages = [lines.prof.message(length=length) for length in lengths]
+    data = lines.frame_bytes(messages, 0, number, options=options, vlan=vlan)
+    assert beats_of(data) == beats, (beats_of(data), beats)
+    return data
+
+
+def single_channel_feed(rng, trigger_end=None):
+    """Both lines on channel 0, with a 4-byte sequence number at the start of a short datagram
+    header, so that a 7-beat frame with the longest IPv4 header still holds a message."""
+    field = SequenceField(rng.randrange(0, 3), 0, rng.randrange(2))
+    framing = Framing(hdr_len=field.offset + field.width, type_offset=2)
+    feed = base_feed(rng, n_types=3, framing=framing, trigger_end=trigger_end)
+    feed.options["lines"] = 3
+    feed.options["sequence_field"] = "0x%03x" % field.register()
+    feed.options["no_loss"] = 1
+    stim = Stimulus(rng, feed)
+    prof = Profile(rng, feed, stim)
+    return feed, stim, prof, TwoLines(prof, field, channels=(0,))
+
+
+# Range of the skew of ab_skew_options, line B behind line A
+SKEW_OPTIONS_LOW = 96
+SKEW_OPTIONS_HIGH = 105
+
+
+def gen_ab_skew_options(rng, count=300):
+    """Identical datagrams of channel 0 on both lines at the 25 Gb/s line rate, line B about 100
+    cycles behind line A, in rounds. A round opens with datagram n, whose IPv4 options (IHL 15)
+    make it 7 beats long with its sequence beat at beat 6. Line A then carries 5-beat frames, one
+    of 4 or 5 beats starting 1 or 2 edges after line B's copy of n, and the next one at the line
+    rate after it. Between rounds come 1 to 4 datagrams of random size."""
+    feed, stim, prof, lines = single_channel_feed(rng)
+    feed.options["records_at_latency"] = 1
+    feed.options["no_delay_counters"] = 1
+    feed.options["expect_exposed_cut"] = 1
+    feed.options["no_wait_from0"] = 0
+    lines.skew = rng.randrange(SKEW_OPTIONS_LOW, SKEW_OPTIONS_HIGH + 1)
+    events = {"options": 0, "tagged": 0, "rounds": 0}
+
+    def send(data):
+        lines.number[0] = (lines.number[0] + 1) & 0xFFFFFFFF
+        return lines.send(data)
+
+    def sized(beats, options=0, vlan=None):
+        events["options"] += options > 0
+        events["tagged"] += vlan is not None
+        return send(frame_of_beats(lines, beats, lines.number[0], options=options, vlan=vlan))
+
+    def tag():
+        return rng.randrange(4096) if rng.randrange(4) == 0 else None
+
+    def filler():
+        vlan = tag()
+        return sized(5, options=rng.choice([0, 0, 1, 2, 3]), vlan=vlan)
+
+    while lines.datagrams < count:
+        # Datagrams of random size between rounds
+        for _ in range(rng.randrange(1, 5)):
+            messages = [prof.message(length=rng.randrange(MIN_MSG, 120))
+                        for _ in range(rng.randrange(1, MAX_MSGS + 1))]
+            options = rng.choice([0, rng.randrange(1, 11)])
+            vlan = tag()
+            events["options"] += options > 0
+            events["tagged"] += vlan is not None
+            send(lines.frame_bytes(messages, 0, lines.number[0], options=options, vlan=vlan))
+
+        # Move the skew; a line whose delay shrinks catches up while both lines pause
+        skew = rng.randrange(SKEW_OPTIONS_LOW, SKEW_OPTIONS_HIGH + 1)
+        lines.cursor += max(0, lines.skew - skew)
+        lines.skew = skew
+
+        # Datagram n, then line A's frames up to the one that meets line B's copy of n
+        starts = sized(7, options=10, vlan=tag())
+        beats = rng.choice([4, 5, 5])
+        at = starts[1] + (1 if beats == 5 else rng.choice([1, 2]))
+        while at - lines.cursor > 12:
+            filler()
+        assert at >= lines.cursor, (at, lines.cursor)
+        lines.cursor = at
+        if beats == 5:
+            filler()
+        else:
+            sized(4)
+
+        # The next frame of line A, at the line rate
+        filler()
+        events["rounds"] += 1
+    feed.options["no_wait_to0"] = lines.later() + 1
+    print("kw_gen: %d datagrams, %d and %d beats on lines A and B, %d rounds, %d with IPv4 options, %d tagged, "
+          "skew %d to %d cycles" % (lines.datagrams, *lines.beats, events["rounds"], events["options"], events["tagged"],
+                                    SKEW_OPTIONS_LOW, SKEW_OPTIONS_HIGH), flush=True)
+    return feed, stim
+
+
+# Rounds of ab_runt_preempt at each edge of the runt after line B's first beat
+RUNT_ROUNDS = 4
+RUNT_OFFSETS = 5
+
+
+def gen_ab_runt_preempt(rng):
+    """Rounds in which line A leads and line B alone carries a dual-line frame of 4 to 6 beats,
+    sequence beat 3, on a free stream, while line A delivers a one-beat frame of 14 to 16 bytes 0 to
+    4 edges after its first beat. A datagram of line A alone before each round brings the lead back
+    to line A."""
+    feed, stim, prof, lines = single_channel_feed(rng, trigger_end=MIN_MSG - 1)
+    feed.options["runt_rounds"] = 1
+    edge = EdgePlacer(lines)
+    offsets = [offset for offset in range(RUNT_OFFSETS) for _ in range(RUNT_ROUNDS)]
+    rng.shuffle(offsets)
+    for offset in offsets:
+        t = edge.block()
+        edge.put(0, t, frame_of_beats(lines, 6, edge.number()))
+        if rng.randrange(2):
+            edge.put(0, t + 20, frame_of_beats(lines, rng.randrange(4, 7), edge.number()))
+        u = t + 60
+        data = frame_of_beats(lines, rng.randrange(4, 7), edge.number())
+        edge.put(1, u, data)
+        # A runt of line A: the first bytes of that frame
+        edge.put(0, u + offset, data[:rng.randrange(14, 17)])
+    print("kw_gen: %d rounds, runts %d to %d edges after line B's first beat, %d of each" %
+          (len(offsets), 0, RUNT_OFFSETS - 1, RUNT_ROUNDS), flush=True)
+    return feed, stim
+
+
 def state_feed(rng, n_insts=3):
     """Two types whose fields before and after the trigger drive every update op."""
     feed = Feed()
@@ -2707,6 +2844,8 @@ TESTS = {
     "ab_rate": gen_ab_rate,
     "ab_starve": gen_ab_starve,
     "ab_line_rate": gen_ab_line_rate,
+    "ab_skew_options": gen_ab_skew_options,
+    "ab_runt_preempt": gen_ab_runt_preempt,
 }
 
 

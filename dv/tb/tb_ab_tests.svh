@@ -405,6 +405,13 @@
   // Checks that the stimulus asks for through feed options, on the merge model's prediction,
   // which the records and counters have already matched
   task automatic check_ab_requirements();
+    if (feed.option("no_delay_counters") != 0) check_no_delay_counters();
+    if (feed.option("expect_exposed_cut") != 0) check_exposed_cut();
+    if (feed.option("runt_rounds") != 0) check_runt_rounds();
+    else if (feed.option("records_at_latency") != 0) begin
+      longint no_wait[bit [63:0]];
+      void'(check_record_waits("latency", no_wait));
+    end
     if (feed.option("no_loss") != 0) check_delivery();
     check_no_wait();
     if (feed.option("expect_overflow") != 0) check_overflow_cases();
@@ -416,6 +423,167 @@
     if (feed.option("expect_places_out_of_order") != 0 && merge.places_out_of_order == 0)
       board.error("stimulus: no first beat found a frame place given back out of arrival order");
     check_write_windows();
+  endtask
+
+  // Read one 64-bit counter
+  task automatic read_counter(int unsigned index, output longint unsigned value);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    reg_read(REG_COUNTER_LO, index, lo);
+    reg_read(REG_COUNTER_HI, index, hi);
+    value = {hi, lo};
+  endtask
+
+  // Read a per-line counter of both lines and require a value of each
+  task automatic expect_line_counter(string name, int unsigned index, longint unsigned want_a, longint unsigned want_b);
+    longint unsigned want[2] = '{want_a, want_b};
+    for (int l = 0; l < 2; l++) begin
+      longint unsigned value;
+      read_counter(index + LineCounters * l, value);
+      $display("[tb] %s_%s is %0d", name, l == 0 ? "A" : "B", value);
+      if (value != want[l]) board.error($sformatf("%s_%s is %0d, expected %0d", name, l == 0 ? "A" : "B", value, want[l]));
+    end
+  endtask
+
+  // Identical lines with the lead on line A, checked at the registers without the merge model: no
+  // frame is delayed or overflows, and the lead never leaves line A
+  task automatic check_no_delay_counters();
+    bit [31:0] data;
+    expect_line_counter("LINE_DELAYED", CNT_LINE_DELAYED, 0, 0);
+    expect_line_counter("LINE_OVERFLOW", CNT_LINE_OVERFLOW, 0, 0);
+    reg_read(REG_LONGEST_WAIT, 0, data);
+    $display("[tb] LONGEST_WAIT is %0d", data);
+    if (data != 0) board.error($sformatf("LONGEST_WAIT is %0d, expected 0", data));
+    reg_read(REG_LINE_STATUS, 0, data);
+    if (data[4]) board.error("LINE_STATUS shows the lead on line B, expected line A");
+  endtask
+
+  // Line-B copies cut by line A before their sequence beat, read from LINE_CUT_B, and among them
+  // those that a short frame of line A cut early enough for a play to start before rule 8 of the
+  // merge can drop the copy, with a first beat of line A captured while that play would hold the
+  // stream
+  task automatic check_exposed_cut();
+    longint unsigned cuts;
+    int unsigned exposed = 0;
+    read_counter(CNT_LINE_CUT + LineCounters, cuts);
+    foreach (merge.frames[i]) begin
+      kw_merge_frame copy = merge.frames[i];
+      kw_merge_frame cutter = null;
+      longint sequence_edge;
+      longint play;
+      bit met = 0;
+      if (copy.line != 1 || copy.cuts == 0 || !copy.numbered()) continue;
+      sequence_edge = copy.capture[copy.sequence_beat];
+      foreach (merge.frames[k])
+        if (merge.frames[k].line == 0 && merge.frames[k].first_edge() > copy.first_edge() &&
+            merge.frames[k].first_edge() <= sequence_edge &&
+            (cutter == null || merge.frames[k].first_edge() < cutter.first_edge()))
+          cutter = merge.frames[k];
+      if (cutter == null) continue;
+      play = cutter.last_edge() + 2;
+      if (play > sequence_edge + 1) continue;
+      foreach (merge.frames[k])
+        if (merge.frames[k].line == 0 && merge.frames[k].first_edge() >= play &&
+            merge.frames[k].first_edge() <= play + copy.sequence_beat)
+          met = 1;
+      if (met) exposed++;
+    end
+    $display("[tb] LINE_CUT_B is %0d, %0d line-B copies cut early enough to play before their number is checked, with a first beat of line A during that play",
+             cuts, exposed);
+    if (cuts == 0 || exposed == 0) board.error("stimulus: no line-B copy was cut early enough to play before its number is checked");
+  endtask
+
+  // Wait of every record beyond L after its trigger beat at its own port. The record's timestamp
+  // names the copy it came from, and the model of that copy gives the capture edge of each record's
+  // trigger beat (the last beat of the message for a flagged pass), in order. A copy not named in
+  // want_wait must have none. Returns the number of records checked.
+  function automatic int unsigned check_record_waits(string label, longint want_wait[bit [63:0]]);
+    longint trigger_edges[bit [63:0]][$];
+    int unsigned checked = 0;
+    int unsigned wrong = 0;
+    int unsigned unknown = 0;
+    longint longest = 0;
+    foreach (model.expected[i])
+      if (model.expected[i].rec[1:0] != KIND_RETRACT)
+        trigger_edges[model.expected[i].rec[127:64]].push_back(model.expected[i].outcome_edge - model.expected[i].lag);
+    foreach (monitor.dec[i]) begin
+      bit [63:0] stamp = monitor.dec[i].rec[127:64];
+      longint delay;
+      longint want;
+      if (monitor.dec[i].rec[1:0] == KIND_RETRACT) continue;
+      if (!trigger_edges.exists(stamp) || trigger_edges[stamp].size() == 0) begin
+        unknown++;
+        if (unknown <= 5)
+          board.error($sformatf("%s: record at edge %0d (%s) comes from no copy that the model accepts", label,
+                                monitor.dec[i].due, rec_text(monitor.dec[i].rec)));
+        continue;
+      end
+      delay = monitor.dec[i].due - trigger_edges[stamp].pop_front() - Latency;
+      want = want_wait.exists(stamp) ? want_wait[stamp] : 0;
+      checked++;
+      if (delay > longest) longest = delay;
+      if (delay != want) begin
+        wrong++;
+        if (wrong <= 5)
+          board.error($sformatf("%s: record of seq %0d leaves at edge %0d, %0d cycles after its trigger beat at its port, expected %0d",
+                                label, monitor.dec[i].rec[63:35], monitor.dec[i].due, delay + Latency, want + Latency));
+      end
+    end
+    $display("[tb] %s: %0d records checked against their trigger beat at their own port, %0d off, %0d from no accepted copy, longest wait %0d cycles",
+             label, checked, wrong, unknown, longest);
+    if (checked == 0) board.error($sformatf("%s: no record checked", label));
+    return checked;
+  endfunction
+
+  // Runts of line A 0 to 4 edges after the first beat of a frame that line B alone delivers. A
+  // runt never preempts, so that frame is never cut. It passes through, or, when the runt comes in
+  // the same edge, waits behind it and plays from G = 2 edges later with a wait of 2.
+  task automatic check_runt_rounds();
+    int unsigned per_offset[5] = '{0, 0, 0, 0, 0};
+    bit on_a[string];
+    longint want_wait[bit [63:0]];
+    int unsigned alone = 0;
+    int unsigned played = 0;
+    bit [31:0] data;
+    foreach (stream.sent[i]) begin
+      bit [31:0] number;
+      int unsigned sequence_beat;
+      int channel = kw_model::frame_channel(stream.sent[i], sequence_word, number, sequence_beat);
+      if (channel >= 0) on_a[$sformatf("%0d/%0d", channel, number)] = 1;
+    end
+    foreach (stream_b.sent[i]) begin
+      kw_frame fr = stream_b.sent[i];
+      bit [31:0] number;
+      int unsigned sequence_beat;
+      int channel = kw_model::frame_channel(fr, sequence_word, number, sequence_beat);
+      int offset = -1;
+      int unsigned records = 0;
+      if (channel < 0 || on_a.exists($sformatf("%0d/%0d", channel, number))) continue;
+      alone++;
+      foreach (stream.sent[k])
+        if (stream.sent[k].beats() == 1 && stream.sent[k].beat_edge[0] >= fr.beat_edge[0] &&
+            stream.sent[k].beat_edge[0] <= fr.beat_edge[0] + 4)
+          offset = int'(stream.sent[k].beat_edge[0] - fr.beat_edge[0]);
+      if (offset >= 0) per_offset[offset]++;
+      if (offset == 0) begin
+        want_wait[fr.data.timestamp] = 2;
+        played++;
+      end
+      foreach (monitor.dec[k]) if (monitor.dec[k].rec[127:64] == fr.data.timestamp) records++;
+      if (records == 0)
+        board.error($sformatf("runt: datagram %0d, delivered by line B alone, has no record", number));
+    end
+    $display("[tb] runt: %0d datagrams of line B alone, runts of line A 0 to 4 edges after their first beat: %0d, %0d, %0d, %0d, %0d",
+             alone, per_offset[0], per_offset[1], per_offset[2], per_offset[3], per_offset[4]);
+    foreach (per_offset[k])
+      if (per_offset[k] == 0) board.error($sformatf("stimulus: no runt of line A %0d edges after a first beat of line B", k));
+    expect_line_counter("LINE_CUT", CNT_LINE_CUT, 0, 0);
+    expect_line_counter("LINE_DELAYED", CNT_LINE_DELAYED, 0, played);
+    reg_read(REG_LONGEST_WAIT, 0, data);
+    $display("[tb] LONGEST_WAIT is %0d", data);
+    if (data != (played > 0 ? 2 : 0))
+      board.error($sformatf("LONGEST_WAIT is %0d, expected %0d", data, played > 0 ? 2 : 0));
+    void'(check_record_waits("runt", want_wait));
   endtask
 
   // Every datagram with a good copy on a line is accepted exactly once from a good copy, and no

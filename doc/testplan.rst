@@ -832,11 +832,12 @@ Tests
        15) and a quarter an 802.1Q tag. About every fourth datagram that is not long and holds at
        most two messages is lost or ends with an FCS error on one line, with at least three good
        datagrams between two such events; two seeds
-     - no overflow and no loss (``no_loss``), leading first beats that wait behind the play of a
-       frame preempted before (``expect_preemption_refused``), and frame places given back out of
-       arrival order (``expect_places_out_of_order``). Only short datagrams are lost or
-       corrupted, because while the other line's copy of a long one plays, the leading line can
-       deliver more frames than its 4 places hold
+     - no overflow and no loss (``no_loss``), and frame places given back out of arrival order
+       (``expect_places_out_of_order``). A first beat of the leading line waits behind the play of
+       a frame preempted before only when the other line lost that frame's twin, which seed 1
+       reaches twice and seed 2 does not, so the test does not require it (``ab_starve`` does).
+       Only short datagrams are lost or corrupted, because while the other line's copy of a long
+       one plays, the leading line can deliver more frames than its 4 places hold
    * - ``ab_skew_options``
      - channel 0 alone, identical datagrams on both lines at the 25 Gb/s line rate, line B 96 to
        105 cycles behind line A, about 300 datagrams in rounds. A round opens with a datagram whose

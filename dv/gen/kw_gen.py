@@ -2388,7 +2388,6 @@ def gen_ab_line_rate(rng, count=600):
     and 802.1Q tags, and isolated losses and FCS errors on either line."""
     feed, stim, prof, lines = ab_feed(rng)
     feed.options["no_loss"] = 1
-    feed.options["expect_preemption_refused"] = 1
     feed.options["expect_places_out_of_order"] = 1
     quiet = 0
     events = {"lost": [0, 0], "errored": [0, 0], "options": 0, "tagged": 0, "minimum": 0, "long": 0}

@@ -532,7 +532,9 @@ the setup uncertainty to hold as well, and the RTL of those units has not change
 its utilization). Its first attempt at 25 ps did not finish (see `Layout attempts of kw_state`_).
 ``kw_msgsplit`` and ``kw_arbiter`` were laid out with the second line. The third attempt of
 ``kw_arbiter`` has the RTL that gives frame places back at their release, which removed the ring
-head that the second attempt missed on. ``kw_csr``, ``kw_ctx`` and ``kw_ingress`` were laid out again
+head that the second attempt missed on. Its latest layout has the RTL in which a frame preempted
+before is played only after its number was checked and a one-beat frame never preempts, and its
+recovery and removal are timed as well. ``kw_csr``, ``kw_ctx`` and ``kw_ingress`` were laid out again
 from commit 6765fa4, with the reset mend of ``kw_csr`` and ``kw_ctx``, the second-line changes of
 ``kw_csr`` and without the false path on the reset of ``kw_ingress``, and their sign-off times
 recovery and removal at every asynchronous pin. The detailed route of ``kw_csr`` was stopped once to
@@ -615,6 +617,20 @@ stages leaves out the stopped route.
      - 0
      - 119 min
      - 14.6 GB
+     - pass
+   * - ``kw_arbiter``, with the play and runt rules
+     - ``KW_CFG_PNR_ARBITER``
+     - 4d9123d
+     - 25 ps
+     - 42,982
+     - 8,322
+     - +34.2
+     - +204.4
+     - +49.6
+     - +12.4
+     - 0
+     - 57 min
+     - 15.7 GB
      - pass
    * - ``kw_ctx``
      - ``KW_CFG_PNR``

@@ -95,8 +95,9 @@ Release 1.0 is commit 45268c1 (tag `v1.0`), the single-line block, with the RTL 
 This version adds the second line with A/B arbitration to it and is not a release. The second line
 adds `kw_arbiter` and changes `kw_top`, `kw_ingress`, `kw_msgsplit`, `kw_csr` and `kw_pkg`. The
 table below and the figures under Results are those of release 1.0, and the second line has its
-own results below (see Second line). A frame is preempted at most once, and a line's frame places
-are given back at their release in any order. The merge model still lags the specification on a
+own results below (see Second line). A frame is preempted at most once and is played again only
+after its number has been checked, a one-beat frame never preempts, and a line's frame places are
+given back at their release in any order. The merge model still lags the specification on a
 few rules (see Known issues).
 `syn/kw.sdc` gives hold a clock uncertainty of 25 ps of its own, and setup keeps 50 ps.
 
@@ -180,7 +181,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,540 cells, 4,769 flops, 12 RAM tiles, +147.5 ps (its side of the payload-end crossing, commit b562638), E0 +256.2 ps, E1 +370.4 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
-| Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | pass at commit b562638, WC setup +12.6 ps, 0 router violations, peak memory 14.6 GB (see Layout). The two attempts before (0ccfbfd and 5676e97) missed WC setup |
+| Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | pass at commit 4d9123d, WC setup +34.2 ps, 0 router violations, peak memory 15.7 GB (see Layout). The layout before it (b562638) passed at +12.6 ps, and the two attempts before that (0ccfbfd and 5676e97) missed WC setup |
 | Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 38696b8, the RTL of this version): netlist of 744,917 cells, 74,691 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown. Synthesis 3,344 s, flatten 315 s at 8.7 GB, Verilator build 1,497 s at 9.5 GB on a machine shared with a layout |
 
 ### Layout
@@ -198,17 +199,19 @@ row from commit 486ad58 (the same RTL at its own layout build). The first attemp
 25 ps, at `KW_CFG_PNR`, ran out of memory in its detailed route. `kw_msgsplit` was laid out with
 the second line (commit 5676e97).
 
-`kw_arbiter`, `kw_ingress`, `kw_csr` and `kw_ctx` were laid out again, `kw_arbiter` with the RTL
-that gives a frame place back at its release and preempts a frame at most once (commit b562638),
-and the other three from commit 6765fa4, with the reset mend of `kw_csr` and `kw_ctx` and the
-second-line changes of `kw_csr` (the RTL of `kw_ingress` is unchanged). The detailed route of
-`kw_csr` was stopped once to free memory and run again from global route with `PNR_RESUME=1`. Their sign-off also times recovery and removal at every
-asynchronous reset pin (lines `pnr: <corner> recovery worst slack` and `removal worst slack`), and
-fails when a unit with reset flops has none of these checks. The rows laid out before were signed
-off without these lines. The rows of `kw_arbiter` at commits 0ccfbfd and 5676e97 missed WC setup by
-42.6 ps and 2.2 ps, on the payload-end crossing and on the ring head of line A. The ring head is
-gone, and the worst WC setup path of the new layout runs from line B's registered beat
-(`beat_b_i`) to the read address of line A's player (+12.6 ps). No ECO script or patch belongs to
+`kw_arbiter`, `kw_ingress`, `kw_csr` and `kw_ctx` were laid out again. `kw_arbiter` has the RTL
+that gives a frame place back at its release, preempts a frame at most once, plays a frame
+preempted before only after its number was checked and never lets a one-beat frame preempt
+(commit 4d9123d). The other three are from commit 6765fa4, with the reset mend of `kw_csr` and
+`kw_ctx` and the second-line changes of `kw_csr` (the RTL of `kw_ingress` is unchanged). The
+detailed route of `kw_csr` was stopped once to free memory and run again from global route with
+`PNR_RESUME=1`. Their sign-off also times recovery and removal at every asynchronous reset pin
+(lines `pnr: <corner> recovery worst slack` and `removal worst slack`), and fails when a unit with
+reset flops has none of these checks. The rows laid out before were signed off without these
+lines. The layouts of `kw_arbiter` at commits 0ccfbfd and 5676e97 missed WC setup by 42.6 ps and
+2.2 ps, on the payload-end crossing and on the ring head of line A, and the one at b562638 passed
+at +12.6 ps. The worst WC setup path of the current layout runs from the line settings
+(`acfg_i`) to the read address of line A's buffer (+34.2 ps). No ECO script or patch belongs to
 any row.
 
 | Unit | Build | RTL | Hold uncertainty (ps) | Cells | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Status |
@@ -225,7 +228,7 @@ any row.
 | `kw_extract` | `KW_CFG_PNR_REDUCED` | 2ee5bea | 25 | 37,477 | +507.1 | +1,389.2 | +29.8 | +8.0 | 0 | pass |
 | `kw_align` | `KW_CFG_PNR` | 2ee5bea | 25 | 23,906 | +578.4 | +724.3 | +20.8 | +6.7 | 0 | pass |
 | `kw_state` | `KW_CFG_PNR_STATE` | 8a632a9 | 25 | 29,627 | +165.5 | +490.5 | +28.8 | +16.3 | 0 | pass |
-| `kw_arbiter` | `KW_CFG_PNR_ARBITER` | b562638 | 25 | 43,806 | +12.6 | +194.5 | +67.4 | +16.1 | 0 | pass |
+| `kw_arbiter` | `KW_CFG_PNR_ARBITER` | 4d9123d | 25 | 42,982 | +34.2 | +204.4 | +49.6 | +12.4 | 0 | pass |
 
 The settings of the flow with their reasons, the synthesis figures of each unit and stage edge,
 and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
@@ -241,11 +244,11 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | `kw_state` laid out with two state words | At `KW_CFG_PNR` the unit has 88,132 cells and its detailed route ran out of memory at 23.1 GB, so its layout build `KW_CFG_PNR_STATE` keeps 2 of the 8 state words. Each word's registers keep their loads, but `slot_i` and `readback_i` drive a quarter of their shipped loads. |
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
-| Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L, except where a first beat of the leading line meets the play of a lagging copy that was preempted before and is not judged yet: that first beat waits, because a frame is preempted at most once. |
+| Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L while the lead stays on the line whose copies arrive first. When one line lost a datagram, a first beat of the leading line that meets the play of the other line's copy, preempted before, waits, because a frame is preempted at most once. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |
-| Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) and the age order of more than two places are reached only in simulation. A one-beat frame (a runt) of the leading line can preempt an unjudged holder of the other line, which the specification forbids (found by a cover point of the arbiter proof, not by a test, and not mended). The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
+| Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) and the age order of more than two places are reached only in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
 | Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |
 | Mutant row 37 | Only the assertion `a_one_forward` in `fcs_state` kills it, and with assertions off only the `kw_state` unit testbench shows the wrong forwarded words. |

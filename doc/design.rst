@@ -613,15 +613,31 @@ after, so a played beat enters the merged stream at t + 2 at the earliest, which
 starts at edge e is decided in the cycle before e from a registered flag that says the stream is
 free, so the previous frame's last merged beat is at e - 2 or earlier, which is G. Because the play
 is decided a cycle ahead, it takes the stream before a port frame that starts at the same edge. A
-first beat of the leading line at that edge can still preempt the play, which then had no merged
-beat, is not counted as cut and keeps waiting. Each line offers its oldest frame that can still be
-played, and the line that leads in the deciding cycle goes first, so the choice needs no search
-across lines.
+first beat of the leading line at that edge can still preempt the play, unless it is the play of a
+frame preempted before. The preempted play had no merged beat, so it is not counted as cut and
+keeps waiting. Each line offers its oldest frame that can still be played, and the line that leads
+in the deciding cycle goes first, so the choice needs no search across lines.
 
 Each frame place keeps a preempted bit, set when its frame leaves the stream by preemption, whether
 or not a beat of it had entered. The player registers the bit of the frame that it starts, so the
 merge reads it from a register beside the holder flags, and a play of a frame that was preempted
 before cannot be preempted again. The first beat of the leading line then waits.
+
+The leading line should wait only behind a copy whose twin has not been accepted. A place with the
+preempted bit is therefore offered for a play only once its number bit is set, at the capture of
+its sequence beat at the port. The place is checked against the window from the same cycle, and
+the check takes a copy whose twin was accepted out of the choice and drops it, so such a copy is
+dropped instead of played. A preempted frame that never gets a number is never offered
+and is released when its port shows that it has none. Passing over such a place never plays a
+later frame of its line first, because the next frame of a line starts only after the last beat of
+the one before it, and by then the earlier frame has its number or is being released. The
+condition is one more input, from two place flops, to the playable test in front of the
+oldest-frame choice.
+
+A one-beat frame (a runt) is never written into a buffer and never preempts, so the preempt term
+takes only a first beat that is not also a last beat. A runt passes through when the stream is
+free and no frame of its line waits, and it is dropped otherwise, so a holder that it meets keeps
+the stream.
 
 A frame takes the two-line rules when both lines are enabled at its first beat, when a frame under
 the two-line rules holds the stream or waits in either buffer, or when a frame of the other line

@@ -463,9 +463,10 @@ The feed can arrive on two lines from two MACs, line A on ``s_axis`` and line B 
 Both lines carry the same datagrams with the same sequence numbers, skewed by a delay that can
 change at any time, and either line can lose or corrupt a datagram that the other delivers. The
 block merges the two lines into one merged stream, takes the first good copy of every datagram that
-is not dropped for a full buffer (see `Buffers`_) and drops the other copy. Everything that this page says about beats transferred on ``s_axis``
-(delineation, latency, errored frames, swaps) applies to the merged stream, with the edge at which
-a beat enters the merged stream in place of the edge at which it is transferred.
+is not dropped for a full buffer (see `Buffers`_) and drops the other copy. Everything that this
+page says about beats transferred on ``s_axis`` (delineation, latency, errored frames, swaps)
+applies to the merged stream, with the edge at which a beat enters the merged stream in place of
+the edge at which it is transferred.
 
 In this section the capture edge of a beat is the edge at which it is transferred at its own port,
 and its merged edge is the edge at which it enters the merged stream. At most one beat enters the
@@ -602,11 +603,12 @@ come first, and then the rules are applied in this order.
 
 1. Play. A play can start at edge e when the stream is free at e and the last merged beat of the
    frame that held the stream before is at or before e - G. The candidates are the waiting frames
-   whose first beat was captured at e - P or before. A frame that has been preempted before (rule 3)
-   is a candidate only from edge k + 2, where k is the capture edge of its sequence beat at its
-   port, so rule 8 drops it there first when its twin has been accepted. The frames of the line that leads at edge
-   e - 1 go before those of the other line, and the frames of one line go in the order in which
-   they arrived. The first candidate in this order starts playing at e. Beat i of a played frame
+   whose first beat was captured at e - P or before. A frame that has been preempted before
+   (rule 3) is a candidate only from edge k + 2, where k is the capture edge of its sequence beat
+   at its port, and never when it has no sequence beat. Rule 8 comes first at every edge, so such a
+   copy is dropped instead of played when its twin has been accepted. The frames of the line that
+   leads at edge e - 1 go before those of the other line, and the frames of one line go in the
+   order in which they arrived. The first candidate in this order starts playing at e. Beat i of a played frame
    enters at the later of the edge after its beat i - 1 entered and the capture edge of beat i
    plus P. A played frame is judged like any other.
 2. Pass-through. A frame whose first beat is captured at t while the stream is free at t, after
@@ -729,9 +731,9 @@ and its retract leaves 4 plus the wait of its last beat after its errored last b
 The record's timestamp is the ``tuser`` of the first beat of the accepted copy at its own port.
 
 A frame waits only when it meets the other line's frame in the merged stream. With identical lines,
-whatever their skew, and no loss or corruption, every record leaves exactly L after its trigger beat
-on the port that delivered the accepted copy, as long as the lead stays on the line whose copies
-arrive first. A copy of the other line that the leading line preempts is then dropped by rule 8 of
+whatever their skew, no loss or corruption and no frame longer than 96 beats, every record leaves
+exactly L after its trigger beat on the port that delivered the accepted copy, once every channel
+has been seeded and as long as the lead stays on the line whose copies arrive first. A copy of the other line that the leading line preempts is then dropped by rule 8 of
 `Merged stream`_ before it can be played. A record can be delayed when one line delivers a datagram
 that the other lost or corrupted, and while the lead moves to the other line, because one scoring
 pipeline cannot take two new frames at once. ``LINE_DELAYED`` counts, per line, the frames judged
@@ -744,11 +746,12 @@ issues.
 The copy that follows an errored copy of the leading line is delayed in this way. Until rule 3 of
 `The lead`_ moves the lead, that is, up to two edges after the later of the errored last beat and
 the copy's own sequence beat at its port, a frame of the leading line can still preempt it if it has
-not been preempted before, and it is then played again from its first beat. After that it is not
-preempted, but it still waits for the stream to be free for G edges, so a frame that starts less
-than G edges after the previous holder's last merged beat passes through ahead of it. A frame is
-taken out of the stream by the other line at most once, so its wait is bounded by the frames ahead
-of it in the order of rule 1 of `Merged stream`_.
+not been preempted before, and it is then played again from its first beat, no earlier than two
+edges after its sequence beat at its port. After that it is not preempted, but it still waits for
+the stream to be free for G edges, so a frame that starts less than G edges after the previous
+holder's last merged beat passes through ahead of it. A frame is taken out of the stream by the
+other line at most once, so its wait is bounded by its own sequence beat and the frames ahead of it
+in the order of rule 1 of `Merged stream`_.
 
 Buffers
 ~~~~~~~
@@ -802,12 +805,14 @@ its own sequence beat at its port and two after its twin's last merged beat. A w
 ended with an FCS error is dropped two edges after its last beat. Only a copy that must be played,
 because its twin has not been accepted (the other line lost or corrupted it, or delivers it later),
 keeps its place and beats until its play ends, and the frames that its line receives in the meantime
-are held behind it. It is preempted at most once, so it is released after the frames ahead of it in
-the order of rule 1 of `Merged stream`_ and its own play.
+are held behind it. It is preempted at most once, and after that its play starts no earlier than
+two edges after its sequence beat at its port, so it is released after the frames ahead of it in the
+order of rule 1 of `Merged stream`_ and its own play.
 
-With identical lines at the 25 Gb/s line rate and no loss or FCS error, whatever their skew, no
-frame is dropped for a full buffer as long as the lead stays on the line whose copies arrive first,
-because every copy of the other line is then cut or dropped once its twin is accepted. When the
+With identical lines at the 25 Gb/s line rate, no loss or FCS error and no frame longer than 96
+beats, whatever their skew, no frame is dropped for a full buffer as long as the lead stays on the
+line whose copies arrive first, because every copy of the other line is then cut or dropped once
+its twin is accepted. When the
 leading line corrupts its copies, the lead moves to the other line (rules 2 and 3 of `The lead`_),
 whose waiting copies are then played ahead of those of the corrupting line, so a burst of errors
 cannot make every datagram cross the stream twice. No buffer size holds for every pattern of loss.

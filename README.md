@@ -177,7 +177,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 43 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` on the RTL of b562638: 182 properties and 36 cover points in 164 s, on a machine shared with layouts |
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,054 of 1,054 lines, 862 of 866 branches, 197 of 197 bins (commit ed5bf99) |
-| Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model with a 52-beat datagram and 5-beat frames 12 cycles apart). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
+| Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before and must be played because its twin was lost. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model before plays of preempted frames waited for their number, with a 52-beat datagram and 5-beat frames 12 cycles apart, and not run again since). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,540 cells, 4,769 flops, 12 RAM tiles, +147.5 ps (its side of the payload-end crossing, commit b562638), E0 +256.2 ps, E1 +370.4 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
@@ -244,7 +244,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | `kw_state` laid out with two state words | At `KW_CFG_PNR` the unit has 88,132 cells and its detailed route ran out of memory at 23.1 GB, so its layout build `KW_CFG_PNR_STATE` keeps 2 of the 8 state words. Each word's registers keep their loads, but `slot_i` and `readback_i` drive a quarter of their shipped loads. |
 | Slew and capacitance at sign-off | `make pnr` reports these violations without failing on them. None of the layouts of the table has any. |
 | Gate-level check at a reduced build | `make gls` runs at `KW_CFG_SMALL` because `KW_CFG_PNR` would not fit its flattening and Verilator build in 23 GB, its Icarus check covers an idle reset only, and no layout netlist is simulated. |
-| Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines and no loss every record leaves at L while the lead stays on the line whose copies arrive first. When one line lost a datagram, a first beat of the leading line that meets the play of the other line's copy, preempted before, waits, because a frame is preempted at most once. |
+| Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines, no loss and no frame longer than 96 beats, every record leaves at L once every channel is seeded, while the lead stays on the line whose copies arrive first. When one line lost a datagram, a first beat of the leading line that meets the play of the other line's copy, preempted before, waits, because a frame is preempted at most once. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |

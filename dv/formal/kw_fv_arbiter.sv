@@ -261,6 +261,7 @@ module kw_fv_arbiter
   logic      [Lines-1:0][    Frames-1:0][Frames-1:0] older;
   index_t    [Lines-1:0][    Frames-1:0]             written;
   logic      [Lines-1:0][    Frames-1:0]             numbered;
+  logic      [Lines-1:0][    Frames-1:0]             unnumbered;
   logic      [Lines-1:0][    Frames-1:0]             overlong;
   logic      [Lines-1:0][    Frames-1:0]             errored;
   index_t    [Lines-1:0][    Frames-1:0]             sequence_index;
@@ -310,6 +311,7 @@ module kw_fv_arbiter
     assign older[l] = u_arbiter.g_line[l].u_line.older_q;
     assign written[l] = u_arbiter.g_line[l].u_line.written_q;
     assign numbered[l] = u_arbiter.g_line[l].u_line.numbered_q;
+    assign unnumbered[l] = u_arbiter.g_line[l].u_line.unnumbered_q;
     assign overlong[l] = u_arbiter.g_line[l].u_line.overlong_q;
     assign errored[l] = u_arbiter.g_line[l].u_line.errored_q;
     assign sequence_index[l] = u_arbiter.g_line[l].u_line.sequence_index_q;
@@ -353,6 +355,7 @@ module kw_fv_arbiter
   logic         [Lines-1:0]             chosen_read_q;
   frame_count_t [Lines-1:0]             played_frame;
   index_t       [Lines-1:0]             played_beat;
+  logic         [Lines-1:0]             late_q;
 
   always_ff @(posedge clk) begin
     chosen_address_q <= chosen_address_q;
@@ -391,6 +394,20 @@ module kw_fv_arbiter
     // player's entry and count otherwise
     assign played_frame[l] = chosen_read_q[l] ? shadow_frame_q[l] : entry_frame_q[l][play_entry[l]];
     assign played_beat[l] = chosen_read_q[l] ? shadow_beat_q[l] : out_index[l];
+
+    // Note the beats after beat 5 of a frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) late_q[l] <= 1'b0;
+      else if (line_beat[l].valid) late_q[l] <= (late_q[l] && !port_first) || port_beat[l] == 5;
+    end
+
+    // The payload starts by byte 86 (beat 5), after an 802.1Q tag, IPv4 options of 40 bytes and
+    // the UDP header, so the sequence beat comes before beat 23, well inside the longest size
+    kw_fv_assume assume_start_early (
+        .clk   (clk),
+        .enable(rst_n),
+        .holds (!(line_beat[l].start && late_q[l]))
+    );
   end
 
   // Note by place which held frames of a line arrived before which, and which frames were
@@ -513,6 +530,34 @@ module kw_fv_arbiter
       .clk   (clk),
       .enable(rst_n),
       .holds (!(|u_arbiter.preempt && cut_before_q[holder_line][holder_place[holder_line]]))
+  );
+
+  // A one-beat frame never preempts: it enters the merged stream only while the stream is free
+  kw_fv_assert runt_never_preempts (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (!(merged_first && merged_beat.last && !merged_play && holder && !u_arbiter.abort))
+  );
+
+  // A play of a frame preempted before starts only in a cycle in which the line asks the window
+  // about its number, and the window does not find that number received
+  logic [Lines-1:0][Frames-1:0] received;
+  logic [Lines-1:0]             checked_play;
+
+  assign received = u_arbiter.check_duplicate | u_arbiter.check_stale;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_preempted_play
+    logic [EntryWidth-1:0] chosen;
+
+    assign chosen = u_arbiter.g_line[l].u_line.wait_entry;
+    assign checked_play[l] = !(play_start[l] && cut_before_q[l][chosen]) ||
+        (u_arbiter.received_check[l][chosen] && !received[l][chosen]);
+  end
+
+  kw_fv_assert preempted_play_checked (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&checked_play)
   );
 
   // A place is allocated only while it is free, and a first beat taken under the two-line rules
@@ -693,6 +738,8 @@ module kw_fv_arbiter
   logic [Lines-1:0]             sequence_reader;
   logic [Lines-1:0]             port_held_kept;
   logic [Lines-1:0]             abort_kept;
+  logic [Lines-1:0][Frames-1:0] number_kept;
+  logic [Lines-1:0]             sequence_bound;
 
   for (genvar l = 0; l < Lines; l++) begin : g_invariant
     index_t                          port_beats;
@@ -752,7 +799,24 @@ module kw_fv_arbiter
       assign newest[k] = EntryWidth'(k) == port_entry[l] || !held[l][k] ||
           arrived_q[l][port_entry[l]][k];
       assign mark_kept[k] = !held[l][k] || preempted[l][k] == cut_before_q[l][k];
+
+      // A held frame without a number is the frame at its port. Past its sequence beat it is
+      // known to have no channel and passes through.
+      assign number_kept[l][k] = !held[l][k] || numbered[l][k] ||
+          (port_held && port_entry[l] == EntryWidth'(k) &&
+           (!sequence_passed[l] ||
+            (unnumbered[l][k] && stream[l][k] && !(play[l] && play_entry[l] == EntryWidth'(k)))));
     end
+
+    // The sequence beat of a frame whose payload has started comes before beat 23, and a held
+    // frame at the port is past the longest size only after its beat of that size
+    relative_t sequence_beats;
+
+    assign sequence_beats = last_relative[l] >>> 4;
+    assign sequence_bound[l] = late_q[l] == (port_index[l] >= IndexWidth'(6)) &&
+        (!(sequence_started[l] && !sequence_passed[l]) ||
+         relative_t'(port_index[l]) + sequence_beats <= 10'sd22) &&
+        (!(port_held && overlong[l][port_entry[l]]) || port_index[l] > IndexWidth'(FrameBeats));
 
     // The port follows its held frame, the newest held, past the longest size, and a play is
     // armed for a drop only on its first beat, while the port frame has every beat written and
@@ -959,6 +1023,18 @@ module kw_fv_arbiter
       .holds (&preempted_kept)
   );
 
+  kw_fv_assert line_number_at_port (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&number_kept)
+  );
+
+  kw_fv_assert line_sequence_bound (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (&sequence_bound)
+  );
+
   kw_fv_assert line_sequence_reader (
       .clk   (clk),
       .enable(rst_n),
@@ -1154,6 +1230,66 @@ module kw_fv_arbiter
       .clk   (clk),
       .enable(rst_n),
       .holds (|preempted_wait)
+  );
+
+  // Reach a one-beat frame of the leading line that meets an unjudged holder of the other line,
+  // which a longer frame would preempt
+  logic [Lines-1:0] runt_held;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_runt_held
+    assign runt_held[l] = line_beat[l].valid && line_beat[l].first && line_beat[l].last &&
+        u_arbiter.port_start[l] && !u_arbiter.waiting[l] && u_arbiter.dual[l] &&
+        u_arbiter.lead_q == 1'(l) && u_arbiter.preemptable && holder_line != 1'(l);
+  end
+
+  kw_fv_cover reach_runt_held (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|runt_held)
+  );
+
+  // Reach a frame preempted before its sequence beat that is dropped by rule 8, from the check of
+  // its number, without a play after the preemption
+  logic [Lines-1:0][Frames-1:0] early_cut_q;
+  logic [Lines-1:0][Frames-1:0] replayed_q;
+  logic [Lines-1:0]             early_cut_dropped;
+
+  for (genvar l = 0; l < Lines; l++) begin : g_early_cut
+    logic [Frames-1:0] dropped_unplayed;
+
+    for (genvar k = 0; k < Frames; k++) begin : g_place
+      logic cut_here;
+
+      assign cut_here = holder && holder_line == 1'(l) && |u_arbiter.preempt &&
+          holder_place[l] == EntryWidth'(k);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          early_cut_q[l][k] <= 1'b0;
+          replayed_q[l][k]  <= 1'b0;
+        end else if (allocate[l] && place[l] == EntryWidth'(k)) begin
+          early_cut_q[l][k] <= 1'b0;
+          replayed_q[l][k]  <= 1'b0;
+        end else begin
+          if (cut_here) early_cut_q[l][k] <= !numbered[l][k];
+          if (cut_here) replayed_q[l][k] <= 1'b0;
+          else if (play_start[l] && u_arbiter.g_line[l].u_line.wait_entry == EntryWidth'(k)) begin
+            replayed_q[l][k] <= 1'b1;
+          end
+        end
+      end
+
+      assign dropped_unplayed[k] = held[l][k] && !stream[l][k] && early_cut_q[l][k] &&
+          !replayed_q[l][k] && u_arbiter.received_check[l][k] && received[l][k] && released[l][k];
+    end
+
+    assign early_cut_dropped[l] = |dropped_unplayed;
+  end
+
+  kw_fv_cover reach_early_cut_dropped (
+      .clk   (clk),
+      .enable(rst_n),
+      .holds (|early_cut_dropped)
   );
 
 `ifndef KW_FV_QUEUE

@@ -46,6 +46,7 @@ module kw_props_arbiter
     cut_finish,
     port_held,
     abort_armed,
+    abort,
     judge,
     judge_early,
     judge_number,
@@ -65,9 +66,12 @@ module kw_props_arbiter
     older,
     written,
     numbered,
+    unnumbered,
     overlong,
     errored,
     wait_entry,
+    check,
+    check_received,
     dropped,
     sequence_index,
     port_entry_valid,
@@ -157,6 +161,7 @@ module kw_props_arbiter
   input logic cut_finish;
   input logic [Lines-1:0] port_held;
   input logic [Lines-1:0] abort_armed;
+  input logic abort;
 
   // Verdicts and the window inputs
   input logic judge;
@@ -180,9 +185,12 @@ module kw_props_arbiter
   input logic [Lines-1:0][Frames-1:0][Frames-1:0] older;
   input index_t [Lines-1:0][Frames-1:0] written;
   input logic [Lines-1:0][Frames-1:0] numbered;
+  input logic [Lines-1:0][Frames-1:0] unnumbered;
   input logic [Lines-1:0][Frames-1:0] overlong;
   input logic [Lines-1:0][Frames-1:0] errored;
   input logic [Lines-1:0][EntryWidth-1:0] wait_entry;
+  input logic [Lines-1:0][Frames-1:0] check;
+  input logic [Lines-1:0][Frames-1:0] check_received;
   input logic [Lines-1:0][Frames-1:0] dropped;
   input index_t [Lines-1:0][Frames-1:0] sequence_index;
   input logic [Lines-1:0] port_entry_valid;
@@ -322,6 +330,7 @@ module kw_props_arbiter
   index_t       [Lines-1:0][ Depth-1:0] shadow_beat_q;
   frame_count_t [Lines-1:0]             played_frame_q;
   index_t       [Lines-1:0]             played_beat_q;
+  logic         [Lines-1:0]             late_q;
 
   for (genvar l = 0; l < Lines; l++) begin : g_frame
     logic port_first;
@@ -353,6 +362,17 @@ module kw_props_arbiter
         played_beat_q[l]  <= shadow_beat_q[l][read_address[l]];
       end
     end
+
+    // Note the beats after beat 5 of a frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) late_q[l] <= 1'b0;
+      else if (line_beat[l].valid) late_q[l] <= (late_q[l] && !port_first) || port_beat[l] == 5;
+    end
+
+    // The payload starts by byte 86, in beat 5 at the latest
+    a_line_start_early :
+    assert property (@(posedge clk) disable iff (!rst_n) line_beat[l].start |-> !late_q[l])
+    else $error("kw_props_arbiter: line %0d payload start after beat 5", l);
   end
 
   // Note by place which held frames of a line arrived before which, and which frames were
@@ -470,6 +490,25 @@ module kw_props_arbiter
   assert property (@(posedge clk) disable iff (!rst_n)
       preempt |-> !cut_before_q[holder_line][holder_place[holder_line]])
   else $error("kw_props_arbiter: line %0d frame preempted a second time", holder_line);
+
+  // A one-beat frame never preempts: it enters the merged stream only while the stream is free
+  a_runt_never_preempts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merged_first && merged_beat.last && !merged_play |-> !holder || abort)
+  else $error("kw_props_arbiter: line %0d one-beat frame preempted the holder", merged_line);
+
+  // A play of a frame preempted before starts only in a cycle in which the line asks the window
+  // about its number, and the window does not find that number received
+  for (genvar l = 0; l < Lines; l++) begin : g_preempted_play
+    logic [EntryWidth-1:0] chosen;
+
+    assign chosen = wait_entry[l];
+
+    a_preempted_play_checked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        play_start[l] && cut_before_q[l][chosen] |-> check[l][chosen] && !check_received[l][chosen])
+    else $error("kw_props_arbiter: line %0d played place %0d unchecked", l, chosen);
+  end
 
   // A place is allocated only while it is free, and a first beat taken under the two-line rules
   // gets a place when one was free in the cycle before and the beats left room for a frame of the
@@ -692,7 +731,30 @@ module kw_props_arbiter
       assert property (@(posedge clk) disable iff (!rst_n) held[l][k] |->
           preempted[l][k] == cut_before_q[l][k])
       else $error("kw_props_arbiter: line %0d place %0d preempted bit differs", l, k);
+
+      // A held frame without a number is the frame at its port. Past its sequence beat it is
+      // known to have no channel and passes through.
+      a_line_number_at_port :
+      assert property (@(posedge clk) disable iff (!rst_n) held[l][k] && !numbered[l][k] |->
+          port_held[l] && port_entry[l] == EntryWidth'(k) &&
+          (!sequence_passed[l] ||
+           (unnumbered[l][k] && stream[l][k] && !(play[l] && play_entry[l] == EntryWidth'(k)))))
+      else $error("kw_props_arbiter: line %0d place %0d without a number away from its port", l, k);
     end
+
+    // The sequence beat of a frame whose payload has started comes before beat 23, and a held
+    // frame at the port is past the longest size only after its beat of that size
+    relative_t sequence_beats;
+
+    assign sequence_beats = last_relative[l] >>> 4;
+
+    a_line_sequence_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_q[l] == (port_index[l] >= IndexWidth'(6)) &&
+        (!(sequence_started[l] && !sequence_passed[l]) ||
+         relative_t'(port_index[l]) + sequence_beats <= 10'sd22) &&
+        (!(port_held[l] && overlong[l][port_entry[l]]) || port_index[l] > IndexWidth'(FrameBeats)))
+    else $error("kw_props_arbiter: line %0d sequence beat past beat 22 or early overlong", l);
 
     // A play keeps the preempted bit of its frame
     a_line_preempted :
@@ -1100,6 +1162,7 @@ bind kw_arbiter kw_props_arbiter #(
     .cut_finish(cut_finish_q),
     .port_held({g_line[1].u_line.port_held_q, g_line[0].u_line.port_held_q}),
     .abort_armed({g_line[1].u_line.abort_armed_q, g_line[0].u_line.abort_armed_q}),
+    .abort(abort),
     .judge(judge),
     .judge_early(judge_early),
     .judge_number(judge_number),
@@ -1119,9 +1182,12 @@ bind kw_arbiter kw_props_arbiter #(
     .older({g_line[1].u_line.older_q, g_line[0].u_line.older_q}),
     .written({g_line[1].u_line.written_q, g_line[0].u_line.written_q}),
     .numbered({g_line[1].u_line.numbered_q, g_line[0].u_line.numbered_q}),
+    .unnumbered({g_line[1].u_line.unnumbered_q, g_line[0].u_line.unnumbered_q}),
     .overlong({g_line[1].u_line.overlong_q, g_line[0].u_line.overlong_q}),
     .errored({g_line[1].u_line.errored_q, g_line[0].u_line.errored_q}),
     .wait_entry({g_line[1].u_line.wait_entry, g_line[0].u_line.wait_entry}),
+    .check(received_check),
+    .check_received(check_duplicate | check_stale),
     .dropped({g_line[1].u_line.release_entry, g_line[0].u_line.release_entry}),
     .sequence_index({g_line[1].u_line.sequence_index_q, g_line[0].u_line.sequence_index_q}),
     .port_entry_valid({g_line[1].u_line.port_entry_valid_q, g_line[0].u_line.port_entry_valid_q}),

@@ -1447,8 +1447,8 @@ every assumption above are also written as a concurrent SVA property (``a_`` and
 assumption that shadow writes avoid open messages is ``a_shadow_write_idle_copy`` there.
 
 The table below and the table of the arbiter proofs come from one ``make formal FORMAL_JOBS=3`` on
-this RTL, on an 8-core machine shared with other jobs. It proved all 182 properties and reached all
-36 cover points in 164 s.
+this RTL, on an 8-core machine shared with other jobs. It proved all 190 properties and reached all
+40 cover points in 135 s.
 
 .. list-table:: Results of ``make formal`` with three jobs on a shared machine
    :header-rows: 1
@@ -1458,22 +1458,22 @@ this RTL, on an 8-core machine shared with other jobs. It proved all 182 propert
      - Time (prove, cover)
    * - ``frontend``
      - 11 properties proved (k-induction, depth 8), 2 cover points reached
-     - 22 s, 38 s
+     - 16 s, 34 s
    * - ``messages``
      - 20 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 22 s, 48 s
+     - 17 s, 39 s
    * - ``pipeline``
      - 18 properties proved (k-induction, depth 10) under the assumptions above, 4 cover points
        reached
-     - 22 s, 51 s
+     - 18 s, 42 s
    * - ``context``
      - 12 properties proved (k-induction, depth 8) under the assumptions above, 3 cover points
        reached
-     - 24 s, 36 s
+     - 15 s, 25 s
    * - ``link``
      - 29 properties proved (k-induction, depth 12), 3 cover points reached
-     - 27 s, 55 s
+     - 21 s, 46 s
 
 Line arbiter proofs
 ~~~~~~~~~~~~~~~~~~~
@@ -1542,6 +1542,16 @@ harness, and ``arbiter_queue`` proves each of them too, at its own build.
      - arbiter
      - a frame is preempted at most once: a holder whose frame was preempted before is never
        preempted
+   * - ``runt_never_preempts``
+     - arbiter
+     - a merged first beat from a port that is also the frame's last beat (a one-beat frame)
+       enters only while the stream is free, that is, while no frame holds it or the holder is a
+       play dropped at its first beat, so a one-beat frame never takes the stream from a holder
+   * - ``preempted_play_checked``
+     - arbiter
+     - a play of a frame that the harness noted as preempted starts only in a cycle in which its
+       line asks the window about the number of that frame's place, and the window finds it
+       neither duplicate nor stale
    * - ``line_place_free``
      - arbiter
      - a place is allocated only while it is free, and a first beat taken under the two-line rules
@@ -1606,10 +1616,15 @@ at r + 1 is left free.
      - ``window_clear_after_new``, ``window_clear_number``
 
 ``arbiter`` assumes of each line what ``kw_ingress`` presents: the first beat flag is high
-exactly outside a frame, the payload starts once per frame at beat 2 or later, the verdict and
-channel are final from the beat after the payload start, the channel is a filter entry, the
-payload ends once between its start and the last beat, and the frame status follows the first
-and last beats by one cycle with the FCS flag only on the finish.
+exactly outside a frame, the payload starts once per frame in beat 2 to 5 (byte 42 to 86), the
+verdict and channel are final from the beat after the payload start, the channel is a filter
+entry, the payload ends once between its start and the last beat, and the frame status follows the
+first and last beats by one cycle with the FCS flag only on the finish. The latest payload start
+keeps the sequence beat before beat 23, inside the longest frame of both builds. Without it, a
+cover point in a copy of the ``arbiter`` harness reaches at step 36 a frame whose sequence beat
+comes after its beat of the longest size and which was preempted in the cycle of that beat. Its number is never read, so it is
+never played and stays in its buffer until its line is disabled. ``kw_ingress`` never presents such
+a frame, and ``a_line_start_early`` checks the bound in simulation.
 
 The inductions need the invariants below. Each is proved with the properties that it supports.
 
@@ -1656,6 +1671,15 @@ The inductions need the invariants below. Each is proved with the properties tha
      - arbiter
      - the preempted bit of a held place is the harness's note for its frame, and a play keeps the
        bit of the frame it plays
+   * - ``line_number_at_port``
+     - arbiter
+     - a held place without a number holds the frame at its port. After its sequence beat, that
+       frame is known to have no channel and passes through, not played.
+   * - ``line_sequence_bound``
+     - arbiter
+     - the harness's note of the beats after beat 5 agrees with the line's beat count, a frame
+       whose payload has started has its sequence beat at beat 22 at the latest, and a frame at
+       the port is past the longest size only after its beat of that size
    * - ``holder_place_kept``
      - arbiter
      - an unjudged two-line holder has its place held and in the stream. When it passes through,
@@ -1693,9 +1717,12 @@ The inductions need the invariants below. Each is proved with the properties tha
 
 The cover tasks reach, in ``arbiter_window``, a verdict new, a duplicate and a window wrap (another
 number judged new at the mark position of the chosen number after that number left the window), and,
-in ``arbiter``, each verdict, a preemption, a play, a mark clear, a first beat of the leading line
-that meets the play of a frame preempted before and waits (at step 5) and the last beat of a played
-frame of 32 beats (at step 35 of 40). ``arbiter_queue`` reaches the same first seven points, two
+in ``arbiter``, each verdict, a preemption, a play, a mark clear, a one-beat frame of the leading
+line that meets an unjudged holder of the other line which a longer frame would preempt (at step 3),
+a frame preempted before its number was read that rule 8 drops on the check of that number
+without a play after the preemption (at step 6), a first beat of the leading line that meets the play of a
+frame preempted before and waits (at step 7) and the last beat of a played frame of 32 beats (at
+step 35 of 40). ``arbiter_queue`` reaches the same first nine points, two
 frames of one line waiting at once (at step 7), a place allocated again while a frame that arrived
 before its previous frame is still held (at step 9) and the first beat of the younger waiting frame
 played after the older one has played to its last beat (at step 13 of 24). Its cover task does not
@@ -1705,9 +1732,11 @@ reach a played frame of 96 beats, which takes about 100 steps. The harness of ``
 ``dual_start_q``, ``play_finish_q``, ``tag_q``, ``frame_tag_q``, ``judged_channel_q``,
 ``judged_number_q``), its nets ``take``, ``play_start``, ``merged_line``, ``merged_play``,
 ``play_beat``, ``space_ok``, ``judge``, ``judge_early``, ``judge_number``, ``clear``, ``preempt``,
-``dual``, ``port_start``, ``waiting``, ``lead_q`` and the three verdicts, and the place, age matrix,
-preempted bit, release, port, player and buffer signals of each ``kw_arbiter_line`` (among them
-``free_entry_q``, ``older_q``, ``preempted_q``, ``play_preempted_q`` and ``release_entry``) and of
+``dual``, ``port_start``, ``waiting``, ``preemptable``, ``abort``, ``lead_q``, the three verdicts,
+``received_check``, ``received_drop``, ``check_duplicate`` and ``check_stale``, and the place, age
+matrix, preempted bit, number, release, port, player and buffer signals of each ``kw_arbiter_line``
+(among them ``free_entry_q``, ``older_q``, ``preempted_q``, ``numbered_q``, ``unnumbered_q``,
+``play_preempted_q``, ``wait_entry`` and ``release_entry``) and of
 its ``kw_arbiter_sequence``. The ``arbiter_window`` harness reads the window's verdict and window
 registers. A rename of any of them must be followed in ``dv/formal/``.
 
@@ -1716,8 +1745,8 @@ Every property, invariant and assumption of these proofs is also a concurrent SV
 into every ``kw_arbiter`` of a testbench that compiles it. There, ``a_new_at_most_once`` holds
 every number judged new, by mark position, for every channel at once, and
 ``a_line_buffer_shadow`` shadows every buffer address. A top-level testbench built at
-``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 18 two-line tests of
-``dv/tests/tests.txt`` at seed 1 with their arguments from that list, and all 20 passed with no
+``KW_CFG_SMALL`` with it ran ``smoke``, ``random`` seed 1 and the 20 two-line tests of
+``dv/tests/tests.txt`` at seed 1 with their arguments from that list, and all 22 passed with no
 failure of these properties (``scripts/run_tests.py --list`` with those rows). The arbiter unit
 testbench does not compile ``kw_props_arbiter``. A copy of the RTL in
 which a played beat is marked first at its second beat failed ``a_merged_beat_in_frame`` in an
@@ -1737,13 +1766,13 @@ from the ``make formal`` run of the first results table.
    * - ``arbiter_window``
      - 6 properties proved (k-induction, depth 4) under the assumptions above, 3 cover points
        reached
-     - 2 s, 2 s
+     - 1 s, 1 s
    * - ``arbiter``
-     - 43 properties proved (k-induction, depth 6), 8 cover points reached
-     - 12 s, 41 s
+     - 47 properties proved (k-induction, depth 6), 10 cover points reached
+     - 9 s, 46 s
    * - ``arbiter_queue``
-     - 43 properties proved (k-induction, depth 6), 10 cover points reached
-     - 22 s, 50 s
+     - 47 properties proved (k-induction, depth 6), 12 cover points reached
+     - 20 s, 35 s
 
 ``line_player_entry`` failed on an earlier RTL, which chose the oldest waiting frame without the
 two drops of that edge that come from the line's enable and from the frame at the port reaching
@@ -1751,6 +1780,12 @@ the longest size. A play could then start from a place released at the same edge
 line's next frame could be given that place while it played. The search now passes over both.
 Because the cut points free the checks of waiting copies, a frame is released as already
 received only while it waits or is preempted, so a freed check never releases the holder.
+
+A frame preempted before is not a play candidate until its number is checked, so
+``line_arrival_order`` needs two more invariants to go through the induction. A held frame without
+a number is the frame at its port (``line_number_at_port``), so no younger frame of its line waits
+behind it, and its sequence beat comes while it is still within the longest size
+(``line_sequence_bound``).
 
 With buffers of 128 beats the induction needs states that a buffer of one frame never reaches:
 the frame at the port is the newest held frame (``line_port_held``), a held place known to have
@@ -1760,7 +1795,13 @@ frame of its line waiting (``holder_place_kept``).
 Each of the following copies of the RTL failed the property named. Two were run with
 ``arbiter``: a copy whose merge preempts a play of a frame preempted before failed
 ``preempted_once`` in the base case at step 5, and a copy that never sets the preempted bit failed
-``line_preempted`` in the base case at step 4. Three were run with ``arbiter_queue``, each failing
+``line_preempted`` in the base case at step 4. Two more ran with both: a copy that lets a one-beat
+frame preempt failed ``runt_never_preempts`` in the base case at step 3 (line B's frame passes
+through from step 1, and line A's one-beat frame takes the stream at step 2), and a copy in which a
+frame preempted before is a play candidate before its number is checked failed
+``preempted_play_checked`` in a bounded run of ``arbiter`` from reset at step 5 (A's frame passes
+through from step 1, a two-beat frame of B preempts it at step 2, and A's play starts at step 4,
+while A's beat 3 is at the port and its sequence beat has not come). Three were run with ``arbiter_queue``, each failing
 in the induction and in a bounded run from reset to depth 20: a copy whose play choice takes the
 youngest playable frame failed ``line_arrival_order`` (bounded run at step 7), a copy whose room
 answer leaves out the free place failed ``line_places`` (at step 8), and a copy that offers a
@@ -1787,9 +1828,13 @@ The proofs leave out the following:
 * The data of a played beat is not compared with the beat written. A merged beat is named by its
   line, frame and beat number.
 * Counters, idle timers, ``LOST``, ``LONGEST_WAIT`` and the lead rule are not covered.
-* No property states that a runt never preempts. A cover point added to a copy of the harness
-  reaches a runt of the leading line that preempts an unjudged holder of the other line at step 3,
-  so the RTL does not follow that rule of the specification.
+  ``runt_never_preempts`` implies that a one-beat frame never counts a holder in ``LINE_CUT``,
+  but the counter itself is not read.
+* ``preempted_play_checked`` states that the window is asked, not what it answers, because the
+  answers are free. That the channel and number asked are the frame's own, and that a copy whose
+  twin was accepted is dropped instead of played, are checked in simulation, where the property
+  reads the real window. No proof states that the records of the leading line leave at L with
+  identical lines and no loss. ``ab_identical`` measures that.
 
 Mutants
 -------

@@ -174,7 +174,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | the 20 `ab_*` tests at seeds 1 and 2 with `smoke` (41 of 41, RTL of b562638 with the merge model of this version). Earlier, at commit 59b3f95: `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
 | Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit 63c469b with the RTL of b562638: 34 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. The case of a frame with a late sequence beat against line-rate frames of the leading line fails with the RTL and model of commit 6765fa4 (B's copy of w started 50 times, longest wait 488 cycles, `LINE_OVERFLOW_B` 46) and passes with this version (one preemption, wait 8, B's copy of w + 4 accepted, no overflow) |
 | A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
-| Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 43 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` on the RTL of b562638: 182 properties and 36 cover points in 164 s, on a machine shared with layouts |
+| Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, a one-beat frame never preempts, a play of a frame preempted before starts only once its number is checked and not found received, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 47 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, a one-beat frame meeting a holder that a longer frame would preempt, a frame preempted before its sequence beat and then dropped by rule 8 without a play, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` at commit 0532bcf: 190 properties and 40 cover points in 135 s, on a machine shared with other jobs. With the arbiter RTL of c641ef4, `arbiter` and `arbiter_queue` fail the one-beat rule at step 3 |
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,054 of 1,054 lines, 862 of 866 branches, 197 of 197 bins (commit ed5bf99) |
 | Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model with a 52-beat datagram and 5-beat frames 12 cycles apart). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
 | Coverage of every test | `make coverage` at `KW_CFG_SMALL`, line `total` (commit 18ae567) | 1,053 of 1,053 lines, 843 of 845 branches, 186 of 186 bins, and the target fails because the CI list misses three branches that only `ab_overlong` reaches (see Known issues) |

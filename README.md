@@ -170,11 +170,13 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Check | Measured by, log line | Figure |
 |---|---|---|
 | Lint, elaboration, tests, proofs, CI coverage and mutants | `make -k ci NPROC=3` on a clean clone with an empty `HOME`, lines `PASSED` and `passed` | commit ed5bf99 (the RTL and testbench of this version), on the 8-core machine while two layouts and a synthesis ran: lint and elaboration pass, 85 of 85 tests (80 top-level at the shipped size and 5 unit testbenches, testbench build 972 s), 16 proofs in 187 s, CI coverage of 1,054 of 1,054 lines, 862 of 866 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (772 s), about 61 minutes in all. `.ci/run` itself was last timed at commit 47e2315: 4,101 s on 2 cores (`taskset -c 0,1`) beside `make gls`, and 1,462 s on 8 cores at commit 60023ae |
-| A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` and `kw_gen:` | pass (binary of commit 59b3f95, before the rule that preempts a frame at most once, not run again with this version): 100,008 and 100,188 beats on lines A and B, 8,427 datagrams, skew up to 720 cycles (2 us), 0 never accepted, 0 accepted twice, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, 0 overflow, in about 155 s |
-| The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 59b3f95, not run again with this version), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in both contexts in 1,187 s, `retract` 69 of 69 at E + 4, `random` seed 4, each at L = 10 and spread 0 |
-| Every A/B test of the list | `scripts/run_tests.py` at `KW_CFG_SMALL`, line `passed` | the 20 `ab_*` tests at seeds 1 and 2 with `smoke` (41 of 41, RTL of b562638 with the merge model of this version). Earlier, at commit 59b3f95: `ab_play_drop` and `ab_overflow` seeds 1 to 4, `ab_overlong` seeds 3 to 10 |
-| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit 63c469b with the RTL of b562638: 34 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. The case of a frame with a late sequence beat against line-rate frames of the leading line fails with the RTL and model of commit 6765fa4 (B's copy of w started 50 times, longest wait 488 cycles, `LINE_OVERFLOW_B` 46) and passes with this version (one preemption, wait 8, B's copy of w + 4 accepted, no overflow) |
-| A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
+| A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` | pass (binary of commit 0a93f3a, the RTL of this version): 100,008 beats and 8,334 frames sent on line A, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, in 126 s |
+| The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 0a93f3a), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in 1,104 s, `retract` 69 of 69 at E + 4, `random` seed 4 (763 records), each at L = 10 and spread 0 |
+| Every test of the list | `make test` at the shipped size, line `passed` | 89 of 89 at commit 0a93f3a (84 top-level, among them the 28 `ab_*` rows, and 5 unit testbenches), before the arbiter properties of the proofs were added to the bound assertions. After that, at `KW_CFG_SMALL`, `smoke`, `random` seed 1 and 20 `ab_*` tests at seed 1 pass (22 of 22) |
+| Arbiter unit testbench | `make test TEST=arbiter`, with its counters compared at every edge, line `cases` | commit ae1f04a with the RTL of 4d9123d: 37 directed cases and random seeds 1 to 20 pass, and four directed cases show exactly the mismatches of their known-issue marks (see Known issues). Random seeds 21 to 300 (`+seed_first=21 +seed_count=280 +random_only`): 280 cases pass. With the RTL and model of c641ef4, the case of a preempted copy of the lagging line whose twin was accepted fails (the copy is played instead of dropped by rule 8, and line A's next frame waits 2 cycles), and the case of a runt of the leading line fails on the runt's merged beat in place of beat 1 of line B's frame |
+| A preempted play starved at the line rate | `make test SIM_BUILD=KW_CFG_SMALL BUILD_DIR=build/small TEST=ab_starve SEED=<n>`, seeds 1 and 2 | fails with the RTL of commit 6765fa4 (`LINE_OVERFLOW_B` 40, the record of w 428 cycles after its trigger beat, no record of w + 4) and passes with b562638 and with 4d9123d (w waits 8 cycles, both overflow counts 0, 61 of 61 records) |
+| Identical lines with a lagging copy preempted before its sequence beat | `make test TEST=ab_skew_options SEED=<n>` at the shipped size, seeds 1 and 2, lines `LINE_DELAYED` and `latency:` | fails with the RTL and model of c641ef4 (seed 1: `LINE_DELAYED_A` 24, `LONGEST_WAIT` 3, 24 of 523 records 2 or 3 cycles late) and passes with 4d9123d (seed 1: `LINE_DELAYED`, `LINE_OVERFLOW` and `LONGEST_WAIT` 0, 523 of 523 records at exactly L, 24 line-B copies cut early enough that they could start a play before rule 8 can drop them; seed 2: 540 of 540 records) |
+| A one-beat frame of the leading line against the other line's holder | `make test TEST=ab_runt_preempt SEED=<n>` at the shipped size, seeds 1 and 2, line `runt:` | fails with the RTL of c641ef4 (`LINE_CUT_B` 12, `LINE_DELAYED_B` 16 where 4 are expected, records up to 5 cycles late) and passes with 4d9123d (`LINE_CUT` 0 on both lines, `LINE_DELAYED_B` 4 from the rounds where the runt and B's frame start together and the runt passes, `LONGEST_WAIT` 2) |
 | Each sequence number inside a channel's window enters the merged stream as new at most once, the merged stream never takes beats of two frames in one cycle, a frame is preempted at most once, a one-beat frame never preempts, a play of a frame preempted before starts only once its number is checked and not found received, and a frame place is taken only when free | `make formal`, proofs `arbiter`, `arbiter_queue` and `arbiter_window` at `KW_CFG_FORMAL` | 47 properties by k-induction at depth 6 in each of `arbiter` and `arbiter_queue` (two frames waiting in one line, the second played, a leading first beat waiting behind the play of a frame preempted before, a one-beat frame meeting a holder that a longer frame would preempt, a frame preempted before its sequence beat and then dropped by rule 8 without a play, and a place reused while an older frame of its line is held, are covered) and 6 at depth 4, each also concurrent SVA bound in every top-level test. `make formal` at commit 0532bcf: 190 properties and 40 cover points in 135 s, on a machine shared with other jobs. With the arbiter RTL of c641ef4, `arbiter` and `arbiter_queue` fail the one-beat rule at step 3 |
 | Coverage of the CI list | `make coverage-ci` at `KW_CFG_SMALL`, line `total` | 1,054 of 1,054 lines, 862 of 866 branches, 197 of 197 bins (commit ed5bf99) |
 | Buffer room under loss at the line rate | A frame is preempted at most once, so the leading line's frames wait behind the play of a copy that was preempted before and must be played because its twin was lost. With both lines at the line rate and a large skew, a single loss of a long datagram lets the leading line deliver more short frames during that play than its 4 frame places hold, and one is dropped for a full buffer (seen in the merge model before plays of preempted frames waited for their number, with a 52-beat datagram and 5-beat frames 12 cycles apart, and not run again since). A long burst of losses needs more than the merged stream can carry, whatever the buffer size (see Buffers in the specification). `ab_line_rate` therefore loses or corrupts only datagrams that are not long. |
@@ -182,7 +184,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 | Mutants of `kw_arbiter` and `kw_state_pending` | `make mutants MUTANT=<n>` at `KW_CFG_SMALL` | rows 39 to 49 killed, row 45 only by an assertion |
 | Synthesis at the shipped size | `make synth-unit UNIT=<unit>`, line `synth: worst setup slack` | `kw_arbiter` 72,540 cells, 4,769 flops, 12 RAM tiles, +147.5 ps (its side of the payload-end crossing, commit b562638), E0 +256.2 ps, E1 +370.4 ps. `kw_msgsplit` +209.4 ps (5676e97). `kw_ingress` 7,707 cells, +510.2 ps, `kw_csr` 34,333 cells, +1,020.6 ps, `kw_state` 88,132 cells, +181.5 ps (0ccfbfd). `kw_front` (both `kw_ingress`, `kw_arbiter`, `kw_msgsplit`, `kw_extract`) 181,895 cells, +306.0 ps (5676e97) |
 | Layout of `kw_arbiter` | `make pnr UNIT=kw_arbiter` at `KW_CFG_PNR_ARBITER` | pass at commit 4d9123d, WC setup +34.2 ps, 0 router violations, peak memory 15.7 GB (see Layout). The layout before it (b562638) passed at +12.6 ps, and the two attempts before that (0ccfbfd and 5676e97) missed WC setup |
-| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit 38696b8, the RTL of this version): netlist of 744,917 cells, 74,691 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown. Synthesis 3,344 s, flatten 315 s at 8.7 GB, Verilator build 1,497 s at 9.5 GB on a machine shared with a layout |
+| Gate-level check with both lines | `make gls`, line `passed on the netlist of` | pass (commit fb8d73a, the RTL of 4d9123d): netlist of 741,031 cells, 74,691 flops, 32 RAM tiles; `smoke`, `random` (762 records), `ab_reset` (307 records after the reset, 14 lead changes) and `ab_swap` (605 records) seed 1 pass at L = 10 and spread 0 for records that did not wait, and all 15 control outputs are known through reset with data inputs zero and unknown. Synthesis 2,447 s, flatten 248 s at 8.6 GB, Verilator build 920 s at 9.5 GB, beside simulation runs |
 
 ### Layout
 

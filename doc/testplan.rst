@@ -1670,9 +1670,10 @@ entry, the payload ends once between its start and the last beat, and the frame 
 first and last beats by one cycle with the FCS flag only on the finish. The latest payload start
 keeps the sequence beat before beat 23, inside the longest frame of both builds. Without it, a
 cover point in a copy of the ``arbiter`` harness reaches at step 36 a frame whose sequence beat
-comes after its beat of the longest size and which was preempted in the cycle of that beat. Its number is never read, so it is
-never played and stays in its buffer until its line is disabled. ``kw_ingress`` never presents such
-a frame, and ``a_line_start_early`` checks the bound in simulation.
+comes after its beat of the longest size and which was preempted in the cycle of that beat. Its
+number is never read, so it is never played and stays in its buffer until its line is disabled.
+``kw_ingress`` never presents such a frame, and ``a_line_start_early`` checks the bound in
+simulation.
 
 The inductions need the invariants below. Each is proved with the properties that it supports.
 

@@ -250,7 +250,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |
-| Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) and the age order of more than two places are reached only in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
+| Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) and the age order of more than two places are reached only in simulation. A frame preempted before is played only after its number was checked, so one whose sequence beat came after its 96th beat would stay in its buffer until its line is disabled. `kw_ingress` never presents such a frame, because the payload starts by byte 86, which the arbiter proofs assume and `a_line_start_early` checks in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
 | Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |
 | State compared word for word in two tests | Only `fcs_state` and `fcs_state_cam` compare the state RAM with the model, and the other tests see state only through the scores of state-based features. |
 | Mutant row 37 | Only the assertion `a_one_forward` in `fcs_state` kills it, and with assertions off only the `kw_state` unit testbench shows the wrong forwarded words. |

@@ -169,7 +169,7 @@ counter against a cycle-level merge model in front of the transaction-level mode
 
 | Check | Measured by, log line | Figure |
 |---|---|---|
-| Lint, elaboration, tests, proofs, CI coverage and mutants | `make -k ci NPROC=3` on a clean clone with an empty `HOME`, lines `PASSED` and `passed` | commit ed5bf99 (the RTL and testbench of this version), on the 8-core machine while two layouts and a synthesis ran: lint and elaboration pass, 85 of 85 tests (80 top-level at the shipped size and 5 unit testbenches, testbench build 972 s), 16 proofs in 187 s, CI coverage of 1,054 of 1,054 lines, 862 of 866 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (772 s), about 61 minutes in all. `.ci/run` itself was last timed at commit 47e2315: 4,101 s on 2 cores (`taskset -c 0,1`) beside `make gls`, and 1,462 s on 8 cores at commit 60023ae |
+| Lint, elaboration, tests, proofs, CI coverage and mutants | `.ci/run` on a clean clone with an empty `HOME`, lines `PASSED`, `passed` and `finished with status` | commit ceb7e18 (the RTL, testbench and proofs of this version), on the 8-core machine with nothing else running: lint and elaboration pass, 89 of 89 tests (84 top-level at the shipped size and 5 unit testbenches, testbench build 526 s), 16 proofs in 174 s, CI coverage of 1,054 of 1,054 lines, 862 of 866 branches and 197 of 197 bins, 45 mutant rows, 44 killed and 1 proved equivalent (459 s), status 0 in 1,999 s, which is over the 30-minute limit for 8 cores (see Known issues). The 2-core time was last measured at commit 47e2315 (4,101 s with `taskset -c 0,1`) and not on this version |
 | A/B rate: both lines at the line rate with identical content, a skew from 0 to 2 us that changes during the run, 1% independent loss on each line, 100,000 beats per line | `make targets` (`ab_rate`) at the shipped size, lines `ab_rate:` | pass (binary of commit 0a93f3a, the RTL of this version): 100,008 beats and 8,334 frames sent on line A, 67,416 of 67,416 records checked against the model, 66,464 records of frames that did not wait at exactly L = 10 with spread 0, 119 delayed frames, longest wait 16 cycles, 42 lead changes, in 126 s |
 | The single-line targets with line B disabled | `make targets` at the shipped size (binary of commit 0a93f3a), line `latency L` | all five pass: `latency_soak` 200,004 messages with 0 lost, `rate` 72,728 of 72,728 records, `swap_under_load` 1,001 swaps and 993,408 of 993,408 records in 1,104 s, `retract` 69 of 69 at E + 4, `random` seed 4 (763 records), each at L = 10 and spread 0 |
 | Every test of the list | `make test` at the shipped size, line `passed` | 89 of 89 at commit 0a93f3a (84 top-level, among them the 28 `ab_*` rows, and 5 unit testbenches), before the arbiter properties of the proofs were added to the bound assertions. After that, at `KW_CFG_SMALL`, `smoke`, `random` seed 1 and 20 `ab_*` tests at seed 1 pass (22 of 22) |
@@ -249,6 +249,7 @@ and the fan-out table are in [doc/implementation.rst](doc/implementation.rst).
 | Delayed records with two lines | A frame that meets the other line's frame in the merged stream waits in its buffer, and its records leave L plus the wait of their trigger beat, which the per-line counter `LINE_DELAYED` and the register `LONGEST_WAIT` report. With identical lines, no loss and no frame longer than 96 beats, every record leaves at L once every channel is seeded, while the lead stays on the line whose copies arrive first. When one line lost a datagram, a first beat of the leading line that meets the play of the other line's copy, preempted before, waits, because a frame is preempted at most once. |
 | Merge model behind the specification | The specification now gives exact edges for a `LINE_CTRL` write (it takes effect at v - 1, and a disabled line's waiting frames are dropped at v), counts a rule 8 drop with the window before the verdict of the edge before, restarts the idle count after a runt at the next edge, and leaves `LINE_OVERFLOW` uncounted for a frame whose sequence beat showed no channel. `kw_arbiter` does this, but the merge model still takes a `LINE_CTRL` write from b + 2 and the sequence field from the latest write, drops at b + 3, classifies the rule 8 drop with the later window, loses a runt's idle restart and counts such frames. The A/B tests keep their writes and first beats away from these cases, so no test row fails. Four directed cases of the arbiter unit testbench reach them and are marked known issues. Each mark lists the mismatches it expects, by field and edge after the case's reset, with the values of the unit and the model. A marked case prints `KNOWN` only when exactly those mismatches appear, and fails on any other mismatch and on a listed one that no longer appears (the test plan lists the marks). The model is not changed. |
 | Testbench faults of the A/B tests | `ab_swap` loads its second model while traffic runs, so its swaps land after the traffic ends and no record of the A/B traffic comes from the second context. `ab_reset` fails at seed 5, because the stream driver keeps a frame that had not started at the reset and it blocks the first frame after it. `ab_fcs_single` fails at seed 12, and can draw CAM misses at other seeds, because its instrument keys do not fit the 16-bit key field. Only seeds that pass are in the list, and the three faults are not fixed. |
+| CI time on 8 cores | `.ci/run` took 1,999 s on an otherwise idle 8-core machine at commit ceb7e18, above the 30 minutes that the requirements allow. The time has grown with the two-line tests, proofs and mutants, and nothing was done to cut it in this version. The 2-core time of this version has not been measured. |
 | Coverage of every test | `make coverage` fails on this version (last run at commit 18ae567), because the tests of `dv/coverage/ci_tests.txt` miss three branches of `kw_arbiter` and `kw_arbiter_line` that only `ab_overlong` reaches, and `make coverage-select` has not been run since. `make coverage-ci` passes. |
 | Second line weaknesses | A corrupting line far enough ahead can still send a datagram through the merged stream twice, lead rule 3 can allow one preemption, a second errored copy on a line replaces the errored note, which is never cleared, playing the leading line first can put a later datagram ahead of one that only the other line delivered, and the arbiter proofs hold at most two frames per line, so a third waiting frame (the shipped build has four places) and the age order of more than two places are reached only in simulation. A frame preempted before is played only after its number was checked, so one whose sequence beat came after its 96th beat would stay in its buffer until its line is disabled. `kw_ingress` never presents such a frame, because the payload starts by byte 86, which the arbiter proofs assume and `a_line_start_early` checks in simulation. The identical-lines test does not assert that line B leads in its B-leading stretch, `ab_lead_change` reaches no delayed frame, and the model's lost count is compared with the design but not with the stimulus. |
 | Free-order points of the merge | Where the specification leaves an order free, the merge model picks one outcome, so a design that took the other would fail the A/B tests. |
